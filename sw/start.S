@@ -1,0 +1,12 @@
+	.section .text.start, "ax"
+	.globl _start
+_start:
+	.option push
+	.option norelax
+	la	gp, __global_pointer$
+	.option pop
+	call	main
+
+	# exit(main())
+	li	a7, 93
+	ecall
