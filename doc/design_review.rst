@@ -1,0 +1,132 @@
+Design review
+=============
+
+The plan was reviewed before any RTL by reading only the requirements and
+the plan. Each row below is a case that broke the plan, the fix that was
+taken, and the test or run that shows the fix. A second reading of the plan
+later found cases S1 to S5. Rows whose unit is not built yet say so, and
+their tests are in the test plan for that unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Loop H, M, T with M missing in stream. T is fetched on legacy after
+       M, passes the filter and is built a second time while its entry is
+       valid, so U1 matches two entries.
+     - data corruption
+     - The build compares its key with the set's tags and drops a duplicate.
+     - not built yet (micro-op cache)
+   * - R2
+     - A cached and B not. A(k+1) hits and runs ahead while B(k+1) waits on
+       legacy behind B(k). Each path waits for the other.
+     - hang
+     - Blocks carry their FTQ index and the queue takes writes only from the
+       path that holds the oldest unwritten block.
+     - not built yet (path controller)
+   * - R3
+     - A taken branch lands on a 32-bit instruction at halfword 15. The block
+       ``[15..15]`` owns no micro-op, is never released and the FTQ fills.
+     - hang
+     - An entry is released when a micro-op of a younger block is taken. A
+       block with no micro-op is legal on both paths.
+     - ``make test`` case ``empty_block``
+   * - R4
+     - Builds finish while lookups are in flight and are dropped every
+       iteration, so the hit rate stays near 80%.
+     - target miss
+     - A finished build waits for a write slot that the path controller
+       grants within a bound.
+     - not built yet (micro-op cache)
+   * - R5
+     - A 10-micro-op loop across a window boundary gives two blocks per
+       iteration and only 5.0 micro-ops per cycle.
+     - target miss
+     - Two blocks per cycle from the predictor, two lookups and two line reads
+       per cycle.
+     - not built yet (micro-op cache)
+   * - R6
+     - A window at stage P points at a way that a parity refill moved. Its
+       entry survives a later snoop of the new way and delivers old bytes.
+     - data corruption
+     - Legacy blocks carry their pointer and ASID to the build buffer, and
+       every invalidation marks matching blocks in flight not to be built.
+     - not built yet (micro-op cache); ``make model`` covers the rule
+   * - R7
+     - The data RAMs are gated with a fill outstanding, so the tag is written
+       and the data is not.
+     - data corruption
+     - Gate only with no fill outstanding; enables rise for every fill write.
+     - not built yet (path controller gating)
+   * - R8
+     - Reset with a fill outstanding and a snoop unacked. L2 waits for the
+       ack forever and the old fill lands under a new request.
+     - hang, data corruption
+     - L2 abandons every open transaction when the front end resets.
+     - ``make test`` case ``reset_traffic``
+   * - R9
+     - A 12-input packer holding 4 cannot take a 10-micro-op window and
+       delivers 5.0 per cycle.
+     - target miss
+     - The packer takes lines one at a time or holds 18.
+     - not built yet (micro-op cache)
+   * - R10
+     - A 64-entry window filter evicts each key of a 100-window loop before
+       its second fetch, so nothing is built.
+     - target miss
+     - 512 one-bit entries hashed on ASID, window and start, cleared after a
+       programmable interval.
+     - not built yet (micro-op cache)
+   * - R11
+     - U1 compare, controller logic and clock-gate enable in one cycle nearly
+       fill the clock period.
+     - timing failure
+     - The FTQ presents its two oldest blocks from registers; the miss is
+       registered before the enables rise.
+     - FTQ presentation registers in ``tk_ftq``; wake timing not built yet
+   * - R12
+     - An upset in the tag of the way holding L hides L from a snoop, which
+       acks while an entry still points at that way.
+     - data corruption
+     - A snoop treats every way of its set with a tag parity error as a hit.
+     - ``make test`` case ``snoop_tag_parity``
+   * - S1
+     - M-mode firmware at the VA of a user loop hits the user's micro-op
+       cache entries, because the key lacks the translation mode.
+     - data corruption
+     - The translation enable rides with the ASID, in the entry key and in
+       the rule for reusing a translation.
+     - ``make test`` case ``context_switch``; micro-op cache key not built yet
+   * - S2
+     - A fault micro-op at a straddler's PC does not say which of its two
+       pages faulted, so the OS may fix the wrong page forever.
+     - hang
+     - Fault micro-ops carry ``exc_high`` when the straddler's second
+       halfword faulted.
+     - ``make test`` case ``straddle_fault``
+   * - S3
+     - A stale taken prediction inside a 32-bit instruction drops it every
+       time. Rename sees nothing to redirect on and the FTQ fills.
+     - hang
+     - The incomplete instruction is delivered as a partial micro-op at its
+       PC, so rename redirects.
+     - ``make test`` case ``partial_taken``
+   * - S4
+     - A breakpoint armed while pairs sit in the FTQ and queue is missed by
+       them, and the write has no defined point in the stream.
+     - wrong delivery
+     - A breakpoint write resyncs and responds after the resync.
+     - ``make test`` case ``bkpt_write``
+   * - S5
+     - First lines of a set all go to one bank, so a set holds four one-line
+       entries, not eight, and a 160-window loop misses.
+     - target miss
+     - The bank follows the way; a first line prefers its parity bank and
+       reads that meet in one bank are serialized.
+     - not built yet (micro-op cache)
