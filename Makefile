@@ -1,0 +1,92 @@
+SHELL := bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := test
+
+# SETTINGS
+# Fragments compile with $(VERILATOR), write below $(BUILD) and read the
+# design from $(RTL_LIST), so that sim4 and the mutants can reuse them.
+SEED ?= 11
+JOBS ?= $(shell nproc)
+BUILD ?= build
+VERILATOR ?= verilator
+TOP := tk_frontend
+RTL_LIST := rtl/tk_frontend.f
+
+# DESIGN FILES
+RTL_SOURCES := $(addprefix rtl/,$(filter %.sv,$(file < $(RTL_LIST))))
+RTL_MODULES := $(basename $(notdir $(filter-out %_pkg.sv,$(RTL_SOURCES))))
+
+# The RAM macros are linted and simulated with their own models, and kept as
+# black boxes by synthesis.
+MACRO_MODELS := $(sort $(wildcard dv/models/fakeram*.sv dv/models/fakeregfile*.sv))
+MACROS := $(basename $(notdir $(MACRO_MODELS)))
+
+export SEED JOBS BUILD
+$(shell mkdir -p $(BUILD))
+
+# FRAGMENTS
+-include sw/sw.mk
+-include dv/tests.mk
+-include dv/aligner/aligner.mk
+-include dv/murphi/model.mk
+include tools/tools.mk
+
+define missing_fragment
+	@echo "$@: $(1) is missing, so this check cannot run" >&2
+	@exit 1
+endef
+
+ifeq ($(wildcard dv/tests.mk),)
+test-top:
+	$(call missing_fragment,dv/tests.mk)
+endif
+
+ifeq ($(wildcard dv/aligner/aligner.mk),)
+test-aligner:
+	$(call missing_fragment,dv/aligner/aligner.mk)
+endif
+
+ifeq ($(wildcard dv/murphi/model.mk),)
+model:
+	$(call missing_fragment,dv/murphi/model.mk)
+endif
+
+# Targets that fragments define stay off this list, so that a fragment
+# without them fails rather than passing empty.
+.PHONY: lint lint-slang test elab sim4 mutants mutants-ci
+.PHONY: coverage formal synth pnr clean
+
+# LINT
+# Every module of the design is also linted as a top of its own.
+lint: lint-slang $(addprefix lint-verilator-,$(RTL_MODULES))
+
+lint-verilator-%:
+	verilator --lint-only -Wall --quiet --top-module $* rtl/lint/verilator.vlt -F $(RTL_LIST) $(MACRO_MODELS)
+
+lint-slang:
+	slang -f rtl/lint/slang.f -F $(RTL_LIST) $(MACRO_MODELS)
+
+# TESTS
+test: test-aligner test-top
+
+sim4:
+	$(MAKE) test BUILD=$(BUILD)/sim4 VERILATOR='$(SIM4_VERILATOR)'
+
+mutants:
+	dv/mutants/run.sh
+
+mutants-ci:
+	dv/mutants/run.sh --ci
+
+# SYNTHESIS LINT
+elab:
+	mkdir -p $(BUILD)/elab
+	$(ELAB) 2>&1 | tee $(BUILD)/elab/elab.log
+
+# NOT BUILT YET
+coverage formal synth pnr:
+	@echo "$@: not built yet" >&2
+	@exit 1
+
+clean:
+	rm -rf $(BUILD)

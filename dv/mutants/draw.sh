@@ -1,0 +1,154 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+table=$here/mutants.tsv
+cd "$root"
+
+# UNIT SHARES
+# unit, mutants, of which control, test that runs them
+shares="tk_ftq 5 3 test-top
+tk_icache 6 3 test-top
+tk_aligner 4 2 test-aligner
+tk_decoder 5 2 test-top
+tk_uop_queue 2 1 test-top
+tk_uop_cache 5 3 test-top
+tk_path_ctrl 3 1 test-top"
+
+# A unit's files: its own and those of the modules below it, but for the
+# shared wrappers
+unit_files() {
+  local module
+  [[ -f rtl/$1.sv ]] || return 0
+  echo "rtl/$1.sv"
+  for module in $(grep -oE '^ *tk_[a-z0-9_]+ +(#\(|u_)' "rtl/$1.sv" | grep -oE 'tk_[a-z0-9_]+' | sort -u); do
+    [[ $module == tk_ram_1p || $module == tk_clock_gate ]] || unit_files "$module"
+  done
+}
+
+# Repeatable byte stream for shuf, from a seed
+seeded() {
+  local i=0 hex
+  while hex=$(printf '%s:%d' "$1" "$i" | sha256sum); do
+    printf "$(sed 's/ .*//; s/../\\x&/g' <<<"$hex")" || return 0
+    i=$((i + 1))
+  done
+}
+
+# Candidate lines as file, line, class and trimmed text. Control lines sit
+# inside always_ff or always_comb and steer state, enables, valids, readys or
+# the next state; every other assignment is data.
+candidates() {
+  awk '
+    function count(s, word,   n) {
+      n = gsub("(^|[^A-Za-z0-9_$])" word "([^A-Za-z0-9_$]|$)", "", s)
+      return n
+    }
+    {
+      text = $0
+      sub(/\/\/.*/, "", text)
+      gsub(/^[ ]+|[ ]+$/, "", text)
+      if (text ~ /^always_(ff|comb)/) { inside = 1; depth = 0 }
+      opened = count(text, "begin") + count(text, "case") + count(text, "casez") + count(text, "casex")
+      closed = count(text, "end") + count(text, "endcase")
+      depth += opened - closed
+      line_inside = inside
+      if (inside && depth <= 0 && (opened || closed)) inside = 0
+      if (text == "" || text ~ /\t|`|\$(display|error|fatal|info|warning|finish|stop)|assert|cover|localparam|parameter|typedef|import|rst_n/) next
+      assigns = text ~ /^(assign )?[A-Za-z_][^=<>!;]*(<=|=) .*;$/
+      decides = text ~ /^(end )?(else )?if \(.*\)( begin)?$/
+      if (!assigns && !decides) next
+      steers = text ~ /valid|ready|enable|_en|state|_d |flush|stall|busy|full|empty|credit|count|ptr|grant|mode|hit|ack|req/
+      class = (line_inside && (decides || steers)) ? "control" : "data"
+      print FILENAME "\t" FNR "\t" class "\t" text
+    }' "$@"
+}
+
+# FAULT OPERATORS
+operators=(
+  's/^((end )?(else )?if \()(.*)\)( begin)?$/\1!(\4))\5/'
+  's/ == / != /'
+  's/ != / == /'
+  's/ && / || /'
+  's/ \|\| / \&\& /'
+  's/ & / | /'
+  's/ \| / \& /'
+  's/ \+ / - /'
+  's/ - / + /'
+  "s/1'b0/1'b1/"
+  "s/1'b1/1'b0/"
+  "s/'0([^0-9]|$)/'1\\1/"
+  "s/'1([^0-9]|$)/'0\\1/"
+  's/ && !?[A-Za-z_][A-Za-z0-9_.]*(\[[^]]*\])?//'
+  's/ \|\| !?[A-Za-z_][A-Za-z0-9_.]*(\[[^]]*\])?//'
+  's/ < / <= /'
+  's/ > / >= /'
+  's/ >= / > /'
+  "s/^([^=]*[^=!<>])(<=|=) [^;]*;$/\\1\\2 '0;/"
+)
+
+mutate() {
+  local text=$1 seed=$2 op new choices=()
+  for op in "${operators[@]}"; do
+    new=$(sed -E "$op" <<<"$text")
+    [[ $new != "$text" ]] && choices+=("$new")
+  done
+  ((${#choices[@]})) || return 1
+  printf '%s\n' "${choices[@]}" | shuf -n 1 --random-source=<(seeded "$seed")
+}
+
+# A fault must build with Verilator's default warnings, since the tests treat
+# them as errors
+scratch=$(mktemp -d)
+trap 'rm -rf "$scratch"' EXIT
+builds() {
+  local file=$1 line=$2
+  rm -rf "$scratch/rtl"
+  cp -r rtl "$scratch/rtl"
+  [[ -z ${3:-} ]] || NEW="$3" awk -v at="$line" 'FNR == at { match($0, /^[ ]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
+    "$file" >"$scratch/$file"
+  verilator --lint-only --top-module "$(basename "$file" .sv)" -F "$scratch/rtl/tk_frontend.f" \
+    $(ls dv/models/fake*.sv 2>/dev/null) >/dev/null 2>&1
+}
+
+# DRAW
+[[ -f $table ]] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
+short=0
+next=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
+
+while read -r unit share control test; do
+  files=$(unit_files "$unit")
+  [[ -n $files ]] || continue
+  for class in control data; do
+    want=$control
+    [[ $class == data ]] && want=$((share - control))
+    have=$(awk -F'\t' -v u="$unit" -v c="$class" '$2 == u && $5 == c' "$table" | wc -l)
+    need=$((want - have))
+    ((need > 0)) || continue
+
+    # Lines already in the table are never drawn twice
+    pool=$(candidates $files | awk -F'\t' -v c="$class" 'NR == FNR { used[$3 "\t" $6] = 1; next }
+      $3 == c && !used[$1 "\t" $4]' "$table" -)
+    [[ -n $pool ]] || { echo "draw: $unit has no $class line left" >&2; short=1; continue; }
+    for file in $files; do
+      builds "$file" 0 || { echo "draw: $file does not build" >&2; short=1; continue 2; }
+    done
+
+    drawn=0
+    declare -A taken=()
+    while IFS=$'\t' read -r file line _ text; do
+      ((drawn < need)) || break
+      [[ -z ${taken[$file:$text]:-} ]] || continue
+      new=$(mutate "$text" "$unit:$file:$line") || continue
+      builds "$file" "$line" "$new" || continue
+      taken[$file:$text]=1
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
+        "$next" "$unit" "$file" "$line" "$class" "$text" "$new" "$test" >>"$table"
+      next=$((next + 1))
+      drawn=$((drawn + 1))
+    done < <(shuf --random-source=<(seeded "$unit:$class") <<<"$pool")
+    ((drawn == need)) || { echo "draw: $unit has only $drawn of $need $class faults" >&2; short=1; }
+  done
+done <<<"$shares"
+((!short))

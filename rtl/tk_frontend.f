@@ -1,0 +1,19 @@
++incdir+.
+tk_pkg.sv
+tk_isa_pkg.sv
+tk_ram_1p.sv
+tk_clock_gate.sv
+tk_regs.sv
+tk_ftq.sv
+tk_icache_arrays.sv
+tk_icache_state.sv
+tk_icache_miss.sv
+tk_icache_snoop.sv
+tk_icache.sv
+tk_aligner_fetch_buffer.sv
+tk_aligner_boundary.sv
+tk_aligner.sv
+tk_decode_slot.sv
+tk_decoder.sv
+tk_uop_queue.sv
+tk_frontend.sv
