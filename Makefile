@@ -26,6 +26,7 @@ $(shell mkdir -p $(BUILD))
 
 # FRAGMENTS
 -include sw/sw.mk
+-include dv/model/model.mk
 -include dv/tests.mk
 -include dv/aligner/aligner.mk
 -include dv/murphi/model.mk
@@ -44,6 +45,11 @@ endif
 ifeq ($(wildcard dv/aligner/aligner.mk),)
 test-aligner:
 	$(call missing_fragment,dv/aligner/aligner.mk)
+endif
+
+ifeq ($(wildcard dv/model/model.mk),)
+model-check:
+	$(call missing_fragment,dv/model/model.mk)
 endif
 
 ifeq ($(wildcard dv/murphi/model.mk),)
@@ -67,7 +73,7 @@ lint-slang:
 	slang -f rtl/lint/slang.f -F $(RTL_LIST) $(MACRO_MODELS)
 
 # TESTS
-test: test-aligner test-top
+test: model-check test-aligner test-top
 
 sim4:
 	$(MAKE) test BUILD=$(BUILD)/sim4 VERILATOR='$(SIM4_VERILATOR)'

@@ -465,8 +465,10 @@ The canonical nops are ``addi x0, x0, 0`` (``0x00000013``) and ``c.nop``
 eliminated follows it in the same block. Its instruction count rides on that
 micro-op. A run of nops at the end of a block becomes one ``NOP`` micro-op,
 at the PC and length of the last nop of the run, with a count covering the
-run. A straddling ``addi x0, x0, 0`` is never eliminated. It is delivered as
-a ``NOP`` micro-op and takes the count of eliminated nops before it.
+run. A straddling ``addi x0, x0, 0`` is never eliminated. It is the first
+instruction of its block, so it is delivered as a ``NOP`` micro-op with count
+1, and nops just before it belong to the previous block. A ``NOP`` micro-op
+has every register 0 with file ``NONE`` and ``imm`` 0.
 
 Exceptions and markers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -505,7 +507,8 @@ window base + 30 with ``exc_high`` clear, and the core reports PC + 2 as the
 faulting address when ``exc_high`` is set.
 
 Exception and marker micro-ops have ``op`` = ``NONE``, ``unit`` = 0, every
-register 0 with file ``NONE`` and ``fuse`` 0. Their count is 1 plus the
+register 0 with file ``NONE``, ``fuse`` 0 and ``imm`` 0 (except the raw bits
+of an illegal instruction). Their count is 1 plus the
 eliminated nops before them. Their length is the instruction's length (4 for
 partial, 2 for fetch faults). The instruction that an exception replaces is
 not executed, and rename must not retire it.
@@ -515,7 +518,10 @@ Breakpoints
 
 Four comparators (BKPT0 to BKPT3) each hold an enable and a halfword address.
 A breakpoint micro-op replaces the instruction whose PC equals an armed
-address. A straddler is matched on its own PC (base - 2). An armed address
+address. An armed address on the second halfword of a 32-bit instruction
+matches nothing. A fetch fault of a block takes priority over a breakpoint
+on its first instruction, and a breakpoint takes priority over the partial
+and illegal-instruction markers. A straddler is matched on its own PC (base - 2). An armed address
 inside a fused pair's second instruction stops the pair from fusing, so the
 first instruction is delivered alone and the second becomes a breakpoint
 micro-op. A block with an armed address in ``[start - 2, end]`` is
@@ -627,8 +633,12 @@ The operation codes are: 0 NONE, 1 LUI, 2 AUIPC, 3 JAL, 4 JALR, 5 BEQ, 6 BNE,
 Legality follows the RISC-V unprivileged and privileged specifications for
 RV64GC with Zicsr and Zifencei. Reserved compressed encodings, the all-zero
 halfword, a set ``shamt[5]`` in a word shift, and the reserved rounding modes
-5 and 6 are illegal. CSR numbers, privilege and the FP enable are checked by
-the core, not here. Hints are legal and decode as their base instruction.
+5 and 6 are illegal (so ``fcvt.d.s`` with any other rounding mode is legal).
+``fence`` and ``fence.i`` ignore their reserved fields and ``fm`` values, and
+``fence.i`` carries ``imm`` 0. ``ecall``, ``ebreak``, ``sret``, ``mret`` and
+``wfi`` must match their exact encodings, and ``sfence.vma`` needs ``rd`` 0.
+CSR numbers, privilege and the FP enable are checked by the core, not here.
+Hints are legal and decode as their base instruction.
 
 Delivery, release and resync
 ----------------------------

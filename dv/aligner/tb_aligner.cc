@@ -1,0 +1,922 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Vtb_aligner.h"
+#include "tk_model.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr unsigned kAlignWidth = 5;
+constexpr unsigned kDecodeWidth = 4;
+constexpr unsigned kBufferDepth = 4;
+constexpr unsigned kSeqModulo = 64;
+constexpr unsigned kMaxReports = 4;  // mismatches reported per test before it stops
+constexpr unsigned kStallLimit = 64;
+
+// ENCODINGS
+uint32_t r_type(unsigned opcode, unsigned rd, unsigned funct3, unsigned rs1, unsigned rs2,
+                unsigned funct7) {
+  return funct7 << 25 | rs2 << 20 | rs1 << 15 | funct3 << 12 | rd << 7 | opcode;
+}
+uint32_t i_type(unsigned opcode, unsigned rd, unsigned funct3, unsigned rs1, int imm) {
+  return (uint32_t(imm) & 0xfff) << 20 | rs1 << 15 | funct3 << 12 | rd << 7 | opcode;
+}
+uint32_t c_ci(unsigned funct3, unsigned rd, unsigned imm6, unsigned quadrant) {
+  return funct3 << 13 | ((imm6 >> 5) & 1) << 12 | rd << 7 | (imm6 & 31) << 2 | quadrant;
+}
+
+constexpr uint32_t kNop = 0x00000013;
+constexpr uint32_t kCNop = 0x0001;
+
+// MEMORY
+// Generated code regions over a hashed background, so every VA reads the
+// same halfword every time.
+class Memory {
+ public:
+  explicit Memory(uint64_t salt) : salt_(salt) {}
+
+  uint16_t read(uint64_t va) const {
+    auto found = halfwords_.find(va);
+    if (found != halfwords_.end()) return found->second;
+    uint64_t x = (va ^ salt_) * 0x9e3779b97f4a7c15ull;
+    x ^= x >> 29;
+    x *= 0xbf58476d1ce4e5b9ull;
+    x ^= x >> 32;
+    return uint16_t(x);
+  }
+  void put(uint64_t va, uint32_t raw) {
+    halfwords_[va] = uint16_t(raw);
+    if ((raw & 3) == 3) halfwords_[va + 2] = uint16_t(raw >> 16);
+  }
+  uint64_t code(uint64_t va, std::initializer_list<uint32_t> program) {
+    for (uint32_t raw : program) {
+      put(va, raw);
+      va += (raw & 3) == 3 ? 4 : 2;
+    }
+    return va;
+  }
+  Model::Fetch fetch() const {
+    return [this](uint64_t va) { return read(va & Model::kVaMask); };
+  }
+
+ private:
+  uint64_t salt_;
+  std::unordered_map<uint64_t, uint16_t> halfwords_;
+};
+
+struct Mix {
+  unsigned compressed = 40;  // percent of single instructions
+  unsigned pairs = 15;       // percent of pair slots
+  unsigned nops = 8;
+  unsigned illegal = 2;
+};
+
+class CodeWriter {
+ public:
+  CodeWriter(Memory& memory, std::mt19937_64& random) : memory_(memory), random_(random) {}
+
+  unsigned pick(unsigned bound) { return unsigned(random_() % bound); }
+  unsigned reg() { return 1 + pick(31); }
+  unsigned short_reg() { return 8 + pick(8); }
+
+  uint32_t single_32() {
+    switch (pick(6)) {
+      case 0: return r_type(0x33, reg(), 0, reg(), reg(), pick(2) ? 0x20 : 0);
+      case 1: return i_type(0x03, reg(), 3, reg(), int(pick(4096)) - 2048);
+      case 2: return i_type(0x13, reg(), 4, reg(), int(pick(4096)) - 2048);
+      case 3: return r_type(0x23, pick(32), 3, reg(), reg(), pick(128));
+      case 4: return (uint32_t(random_()) << 12) | reg() << 7 | 0x37;
+      default: return r_type(0x63, pick(32), pick(2), reg(), reg(), pick(128));
+    }
+  }
+  uint32_t single_16() {
+    switch (pick(4)) {
+      case 0: return c_ci(0, reg(), 1 + pick(31), 1);                      // c.addi
+      case 1: return 4u << 13 | reg() << 7 | reg() << 2 | 2;               // c.mv
+      case 2: return 2u << 13 | pick(32) << 7 | (short_reg() - 8) << 2;    // c.lw
+      default: return 0xa001 | pick(0x800) << 2;                           // c.j
+    }
+  }
+  std::vector<uint32_t> pair() {
+    unsigned rd = reg();
+    unsigned crd = short_reg();
+    switch (pick(9)) {
+      case 0: return {(uint32_t(random_()) << 12) | rd << 7 | 0x37, i_type(0x13, rd, 0, rd, int(pick(4096)))};
+      case 1: return {(uint32_t(random_()) << 12) | rd << 7 | 0x17, i_type(0x13, rd, 0, rd, int(pick(4096)))};
+      case 2: return {(uint32_t(random_()) << 12) | rd << 7 | 0x17, i_type(0x67, rd, 0, rd, int(pick(4096)))};
+      case 3: return {(uint32_t(random_()) << 12) | rd << 7 | 0x17, 4u << 13 | rd << 7 | 2};  // c.jr
+      case 4: return {i_type(0x13, rd, 1, reg(), 32), i_type(0x13, rd, 5, rd, 32)};
+      case 5: return {c_ci(0, crd, 32, 2), 4u << 13 | 1u << 12 | (crd - 8) << 7 | 1};       // c.slli/c.srli
+      case 6: return {(uint32_t(random_()) << 12) | rd << 7 | 0x37, c_ci(0, rd, 1 + pick(31), 1)};
+      case 7: {
+        unsigned lui_rd = rd == 2 ? 3 : rd;
+        return {c_ci(3, lui_rd, 1 + pick(31), 1), c_ci(0, lui_rd, 1 + pick(31), 1)};
+      }
+      default: {
+        // c.lui with zero is reserved, so this pair never fuses
+        unsigned lui_rd = rd == 2 ? 3 : rd;
+        return {c_ci(3, lui_rd, 0, 1), i_type(0x13, lui_rd, 0, lui_rd, 1)};
+      }
+    }
+  }
+
+  // Fills [va, end) with instructions and returns the starts written.
+  std::vector<uint64_t> region(uint64_t va, uint64_t end, const Mix& mix) {
+    std::vector<uint64_t> starts;
+    while (va < end) {
+      std::vector<uint32_t> program;
+      unsigned roll = pick(100);
+      if (roll < mix.pairs) {
+        program = pair();
+      } else if (roll < mix.pairs + mix.nops) {
+        program = {pick(2) ? kNop : kCNop};
+      } else if (roll < mix.pairs + mix.nops + mix.illegal) {
+        program = {pick(2) ? 0x0000u : 0xffffffffu};
+      } else {
+        program = {pick(100) < mix.compressed ? single_16() : single_32()};
+      }
+      for (uint32_t raw : program) {
+        starts.push_back(va);
+        memory_.put(va, raw);
+        va += (raw & 3) == 3 ? 4 : 2;
+      }
+    }
+    return starts;
+  }
+
+ private:
+  Memory& memory_;
+  std::mt19937_64& random_;
+};
+
+// STIMULUS
+struct BlockSpec {
+  uint64_t start = 0;
+  unsigned end_hw = 15;
+  bool taken = false;
+  unsigned translation_fault = kFaultNone;
+  bool fill_error = false;
+  bool legacy_only = false;
+};
+
+struct Item {
+  enum Kind { kWindow, kFlush, kDrain, kReset, kIdle } kind = kWindow;
+  BlockSpec block;
+  unsigned cycles = 0;  // idle length
+};
+
+struct Window {
+  ModelBlock block;
+  bool sequential = false;
+  uint32_t bkpt_mask = 0;
+  unsigned fetch_fault = kFaultNone;
+  unsigned window_fault = kFaultNone;
+  bool legacy_only = false;
+  std::array<uint16_t, 16> data{};
+};
+
+struct Expected {
+  ModelSlot slot;
+  ModelBlock block;
+  bool carry_in = false;
+};
+
+struct Settings {
+  unsigned ready_percent = 100;  // chance that slot_ready_i is high
+  unsigned stall_burst = 0;      // percent chance per cycle of a long stall
+  unsigned window_percent = 100; // chance the cache sends when it can
+  unsigned latency = 0;          // cycles from credit use to the window
+  unsigned flush_in_flight = 0;  // percent chance that a flush cycle also carries a window
+  uint64_t max_cycles = 200000;
+};
+
+struct Stats {
+  uint64_t groups = 0, slots = 0, windows = 0, fused = 0, straddlers = 0, partial = 0, empty = 0,
+           faults = 0, breakpoints = 0, five = 0, two_blocks = 0;
+};
+
+// BENCH
+class Bench {
+ public:
+  Bench(const std::string& name, const Memory& memory, uint64_t seed)
+      : name_(name), memory_(memory), random_(seed) {
+    // Random initial state in every flop the reset does not reach
+    context_.randReset(2);
+    context_.randSeed(int(seed & 0x7fffffff));
+    top_.reset(new Vtb_aligner(&context_));
+  }
+  ~Bench() { top_->final(); }
+
+  std::array<std::pair<bool, uint64_t>, Model::kBreakpoints> breakpoints{};
+  Settings settings;
+  Stats stats;
+  unsigned errors = 0;
+
+  void arm(int index, bool enable, uint64_t address) {
+    breakpoints[index] = {enable, address & Model::kVaMask & ~uint64_t(1)};
+    model_.set_breakpoint(index, enable, address);
+  }
+
+  // Runs a source of items to completion, then drains.
+  bool run(const std::function<bool(Item&)>& source) {
+    reset(3);
+    Item item;
+    bool have = source(item);
+    uint64_t idle_until = 0;
+    while (errors < kMaxReports && cycle_ < settings.max_cycles) {
+      bool drained = expected_.empty() && pipe_.empty();
+      bool flush = false;
+      bool issue = false;
+      Window window;
+
+      if (have) {
+        switch (item.kind) {
+          case Item::kFlush:
+            flush = true;
+            have = source(item);
+            break;
+          case Item::kDrain:
+            if (drained) have = source(item);
+            break;
+          case Item::kReset:
+            reset(2 + pick(3));
+            have = source(item);
+            continue;
+          case Item::kIdle:
+            if (idle_until == 0) idle_until = cycle_ + item.cycles;
+            if (cycle_ >= idle_until) {
+              idle_until = 0;
+              have = source(item);
+            }
+            break;
+          case Item::kWindow:
+            if (credits_ > 0 && pick(100) < settings.window_percent) {
+              window = build(item.block);
+              issue = true;
+              have = source(item);
+            }
+            break;
+        }
+      } else if (drained) {
+        break;
+      }
+      if (flush && pick(100) < settings.flush_in_flight && credits_ > 0 && have &&
+          item.kind == Item::kWindow) {
+        // A window that meets the flush is dropped with it
+        window = build(item.block);
+        issue = true;
+      }
+      if (issue) {
+        --credits_;
+        pipe_.push_back({cycle_ + settings.latency, window});
+      }
+      cycle(flush);
+    }
+    if (errors == 0 && (!expected_.empty() || !pipe_.empty()))
+      report("stream did not drain: " + std::to_string(expected_.size()) +
+             " slots still expected after " + std::to_string(cycle_) + " cycles" +
+             (expected_.empty() ? std::string() : ", next " + expected_.front().slot.str()));
+    if (errors == 0 && credits_ != kBufferDepth)
+      report("credits after drain are " + std::to_string(credits_) + ", not " +
+             std::to_string(kBufferDepth));
+    return errors == 0;
+  }
+
+  uint64_t cycles() const { return cycle_; }
+  uint64_t first_transfer = 0, last_transfer = 0;
+
+ private:
+  unsigned pick(unsigned bound) { return unsigned(random_() % bound); }
+
+  Window build(const BlockSpec& spec) {
+    Window window;
+    uint64_t start = spec.start & Model::kVaMask & ~uint64_t(1);
+    uint64_t base = start & ~uint64_t(31);
+    window.block.start_pc = start;
+    window.block.end_hw = spec.end_hw;
+    window.block.taken = spec.taken;
+    window.block.next_pc = 0;
+    window.block.seq = seq_;
+    window.block.fault = spec.translation_fault;
+    window.block.fill_error = spec.fill_error;
+    seq_ = (seq_ + 1) % kSeqModulo;
+    window.sequential = issued_any_ && !last_issued_taken_;
+    issued_any_ = true;
+    last_issued_taken_ = spec.taken;
+    window.fetch_fault = spec.translation_fault;
+    window.window_fault = spec.translation_fault != kFaultNone ? spec.translation_fault
+                          : spec.fill_error                    ? unsigned(kFaultAccess)
+                                                               : unsigned(kFaultNone);
+    window.legacy_only = spec.legacy_only;
+    for (unsigned i = 0; i < 16; ++i)
+      window.data[i] = window.window_fault != kFaultNone ? uint16_t(random_())
+                                                         : memory_.read(base + 2 * i);
+    // Mask over all 17 positions; bit 0 is halfword -1
+    for (int position = -1; position < 16; ++position) {
+      uint64_t address = (base + 2 * int64_t(position)) & Model::kVaMask;
+      for (auto& [enable, at] : breakpoints)
+        if (enable && at == address) window.bkpt_mask |= 1u << (position + 1);
+    }
+    return window;
+  }
+
+  void reset(unsigned length) {
+    // Start from a high reset so the assertion is an edge even in cycle 0
+    top_->rst_ni = 1;
+    top_->clk_i = 0;
+    top_->eval();
+    top_->rst_ni = 0;
+    top_->flush_i = 0;
+    top_->window_valid_i = 0;
+    top_->slot_ready_i = pick(2);
+    for (unsigned i = 0; i < length; ++i) {
+      top_->clk_i = 0;
+      top_->eval();
+      if (top_->slot_valid_o != 0) report("slot_valid_o is high in reset");
+      top_->clk_i = 1;
+      top_->eval();
+      ++cycle_;
+    }
+    top_->rst_ni = 1;
+    drop_stream();
+  }
+
+  void drop_stream() {
+    expected_.clear();
+    pipe_.clear();
+    credits_ = kBufferDepth;
+    issued_any_ = false;
+    last_issued_taken_ = false;
+    model_.reset_stream();
+    stall_ = 0;
+    burst_ = 0;
+  }
+
+  void present(const Window& window) {
+    uint64_t base = window.block.start_pc & ~uint64_t(31);
+    top_->seq_i = window.block.seq;
+    top_->va_window_i = base >> 5;
+    top_->start_hw_i = (window.block.start_pc >> 1) & 15;
+    top_->end_hw_i = window.block.end_hw;
+    top_->taken_i = window.block.taken;
+    top_->sequential_i = window.sequential;
+    top_->bkpt_mask_i = window.bkpt_mask;
+    top_->fetch_fault_i = window.fetch_fault;
+    top_->window_fault_i = window.window_fault;
+    top_->legacy_only_i = window.legacy_only;
+    for (unsigned i = 0; i < 8; ++i)
+      top_->data_i[i] = uint32_t(window.data[2 * i]) | uint32_t(window.data[2 * i + 1]) << 16;
+  }
+
+  void accept(const Window& window) {
+    std::vector<ModelSlot> slots = model_.split(window.block, memory_.fetch());
+    if (!model_.error().empty()) report("stimulus breaks a predictor rule: " + model_.error());
+    bool carry_in = window.sequential && !slots.empty() &&
+                    (slots.front().straddler || slots.front().fault_high);
+    for (const ModelSlot& slot : slots) expected_.push_back({slot, window.block, carry_in});
+    ++stats.windows;
+  }
+
+  void cycle(bool flush) {
+    // Window of this cycle
+    bool valid = !pipe_.empty() && pipe_.front().first <= cycle_;
+    Window window;
+    if (valid) {
+      window = pipe_.front().second;
+      pipe_.pop_front();
+      present(window);
+    }
+    top_->window_valid_i = valid;
+    top_->flush_i = flush;
+
+    // Ready with stall bursts
+    if (burst_ > 0) {
+      --burst_;
+    } else if (pick(100) < settings.stall_burst) {
+      burst_ = 8 + pick(24);
+    }
+    bool ready = burst_ == 0 && pick(100) < settings.ready_percent;
+    top_->slot_ready_i = ready;
+
+    top_->clk_i = 0;
+    top_->eval();
+
+    if (valid && !flush) accept(window);
+    if (!flush) sample(ready);
+    if (top_->window_credit_o && !flush) {
+      if (++credits_ > kBufferDepth) report("more credits returned than windows sent");
+    }
+
+    top_->clk_i = 1;
+    top_->eval();
+    ++cycle_;
+    if (flush) drop_stream();
+  }
+
+  void sample(bool ready) {
+    unsigned valid = top_->slot_valid_o;
+    unsigned count = 0;
+    while (count < kAlignWidth && (valid >> count) & 1) ++count;
+    if (valid >> count) report("slot valid bits are not contiguous: " + std::to_string(valid));
+
+    bool waiting = !expected_.empty();
+    if (!ready || count == 0) {
+      if (ready && waiting && ++stall_ > kStallLimit)
+        report("no group for " + std::to_string(kStallLimit) + " ready cycles with " +
+               std::to_string(expected_.size()) + " slots due, next " +
+               expected_.front().slot.str());
+      return;
+    }
+    stall_ = 0;
+
+    std::vector<ModelSlot> group;
+    for (unsigned i = 0; i < count; ++i)
+      group.push_back(model_unpack_slot(top_->slot_o.data(), i * kSlotBits));
+
+    // Group rules
+    unsigned pairs = 0, boundaries = 0;
+    for (unsigned i = 0; i < count; ++i) {
+      if (group[i].fuse_next) ++pairs;
+      if (group[i].last && i + 1 < count) ++boundaries;
+    }
+    if (count - pairs > kDecodeWidth)
+      report_group(group, "more than four micro-op units in a group");
+    if (group[count - 1].fuse_next) report_group(group, "a pair is split across groups");
+    if (count == kAlignWidth && !group[3].fuse_next)
+      report_group(group, "fifth slot used without a pair starting in the fourth");
+    if (boundaries > 1) report_group(group, "group holds slots of more than two blocks");
+
+    // Slots against the model
+    for (unsigned i = 0; i < count && errors < kMaxReports; ++i) {
+      if (expected_.empty()) {
+        report_group(group, "slot " + std::to_string(i) + " when none is expected");
+        return;
+      }
+      Expected want = expected_.front();
+      expected_.pop_front();
+      std::string why = compare(want.slot, group[i]);
+      if (!why.empty()) {
+        char text[512];
+        std::snprintf(text, sizeof text,
+                      "%s\n    block seq=%u start=%llx [%u..%u] %s%s%s\n    want %s\n    seen %s",
+                      why.c_str(), want.block.seq, (unsigned long long)want.block.start_pc,
+                      unsigned((want.block.start_pc >> 1) & 15), want.block.end_hw,
+                      want.block.taken ? "taken" : "not taken",
+                      want.carry_in ? " carry-in" : "",
+                      want.block.fault ? " fault" : want.block.fill_error ? " fill-error" : "",
+                      want.slot.str().c_str(), group[i].str().c_str());
+        report(text);
+      }
+      const ModelSlot& slot = want.slot;
+      stats.fused += slot.fuse_next;
+      stats.straddlers += slot.straddler;
+      stats.partial += slot.kind == kSlotPartial;
+      stats.empty += slot.kind == kSlotEmpty;
+      stats.faults += slot.kind == kSlotFault;
+      stats.breakpoints += slot.bkpt && slot.kind == kSlotInst;
+    }
+    ++stats.groups;
+    stats.slots += count;
+    stats.five += count == kAlignWidth;
+    stats.two_blocks += boundaries == 1;
+    if (first_transfer == 0) first_transfer = cycle_;
+    last_transfer = cycle_;
+  }
+
+  // Fields that the slot kind defines
+  static std::string compare(const ModelSlot& want, const ModelSlot& seen) {
+    std::string why;
+    auto check = [&](bool good, const char* field) {
+      if (!good) why += std::string(why.empty() ? "" : ", ") + field;
+    };
+    check(want.kind == seen.kind, "kind");
+    check(want.seq == seen.seq, "seq");
+    check(want.last == seen.last, "last");
+    check(want.fuse_next == seen.fuse_next, "fuse_next");
+    switch (want.kind) {
+      case kSlotInst:
+        check(want.pc == seen.pc, "pc");
+        check(want.compressed == seen.compressed, "compressed");
+        check(want.compressed ? (want.bits & 0xffff) == (seen.bits & 0xffff) : want.bits == seen.bits,
+              "bits");
+        check(want.straddler == seen.straddler, "straddler");
+        check(want.bkpt == seen.bkpt, "bkpt");
+        check(seen.fault == kFaultNone && !seen.fault_high, "fault");
+        break;
+      case kSlotFault:
+        check(want.pc == seen.pc, "pc");
+        check(want.fault == seen.fault, "fault");
+        check(want.fault_high == seen.fault_high, "fault_high");
+        break;
+      case kSlotPartial:
+        check(want.pc == seen.pc, "pc");
+        check(want.bkpt == seen.bkpt, "bkpt");
+        check(!seen.straddler && !seen.compressed, "straddler or compressed");
+        check(seen.fault == kFaultNone && !seen.fault_high, "fault");
+        break;
+      default:
+        break;
+    }
+    return why.empty() ? why : "mismatch in " + why;
+  }
+
+  void report_group(const std::vector<ModelSlot>& group, const std::string& why) {
+    std::string text = why;
+    for (const ModelSlot& slot : group) text += "\n    slot " + slot.str();
+    report(text);
+  }
+
+  void report(const std::string& text) {
+    ++errors;
+    if (errors <= kMaxReports)
+      std::printf("FAIL %s cycle %llu: %s\n", name_.c_str(), (unsigned long long)cycle_,
+                  text.c_str());
+  }
+
+  std::string name_;
+  const Memory& memory_;
+  std::mt19937_64 random_;
+  VerilatedContext context_;
+  std::unique_ptr<Vtb_aligner> top_;
+  Model model_;
+  std::deque<Expected> expected_;
+  std::deque<std::pair<uint64_t, Window>> pipe_;
+  unsigned credits_ = kBufferDepth;
+  unsigned seq_ = 0;
+  bool issued_any_ = false;
+  bool last_issued_taken_ = false;
+  uint64_t cycle_ = 0;
+  unsigned stall_ = 0;
+  unsigned burst_ = 0;
+};
+
+// HELPERS FOR DIRECTED LISTS
+Item window_item(uint64_t start, unsigned end_hw, bool taken, unsigned fault = kFaultNone,
+                 bool fill_error = false) {
+  Item item;
+  item.kind = Item::kWindow;
+  item.block.start = start;
+  item.block.end_hw = end_hw;
+  item.block.taken = taken;
+  item.block.translation_fault = fault;
+  item.block.fill_error = fill_error;
+  return item;
+}
+Item marker(Item::Kind kind, unsigned cycles = 0) {
+  Item item;
+  item.kind = kind;
+  item.cycles = cycles;
+  return item;
+}
+
+std::function<bool(Item&)> list_source(std::vector<Item> items) {
+  auto shared = std::make_shared<std::vector<Item>>(std::move(items));
+  auto index = std::make_shared<size_t>(0);
+  return [shared, index](Item& item) {
+    if (*index >= shared->size()) return false;
+    item = (*shared)[(*index)++];
+    return true;
+  };
+}
+
+// Runs sequential not-taken blocks from start to end.
+void sequential_items(std::vector<Item>& items, uint64_t start, uint64_t end) {
+  for (uint64_t at = start; at < end; at = (at & ~uint64_t(31)) + 32)
+    items.push_back(window_item(at, 15, false));
+}
+
+struct Result {
+  int tests = 0;
+  int failed = 0;
+  std::vector<std::string> failing;
+  void add(const std::string& name, bool good) {
+    ++tests;
+    if (!good) {
+      ++failed;
+      failing.push_back(name);
+    }
+  }
+};
+
+// DIRECTED TESTS
+void directed(Result& result, uint64_t seed) {
+  const uint64_t w = 0x10000;
+
+  auto run_list = [&](const std::string& name, Memory& memory, std::vector<Item> items,
+                      std::function<void(Bench&)> setup = nullptr) {
+    Bench bench(name, memory, seed);
+    bench.settings.ready_percent = 100;
+    if (setup) setup(bench);
+    bool good = bench.run(list_source(items));
+    std::printf("%-32s %s (%llu groups)\n", name.c_str(), good ? "pass" : "FAIL",
+                (unsigned long long)bench.stats.groups);
+    result.add(name, good);
+  };
+
+  Memory memory(seed);
+  std::mt19937_64 random(seed);
+  CodeWriter writer(memory, random);
+
+  // Straddler across windows, then across a page with and without a fault
+  memory.code(w + 30, {i_type(0x03, 10, 2, 11, 8)});
+  memory.code(w + 0xffe, {i_type(0x03, 12, 3, 13, 16)});
+  {
+    std::vector<Item> items = {window_item(w + 20, 15, false), window_item(w + 32, 4, true)};
+    run_list("straddler_window", memory, items);
+  }
+
+  // Pairs that must not fuse: a straddling lui, and auipc/addi across a page
+  memory.code(w + 0x5e, {0x000124b7, 0x00148493});
+  memory.code(w + 0x1ffc, {0x00001517, 0x00850513});
+  {
+    std::vector<Item> items = {window_item(w + 0x40, 15, false), window_item(w + 0x60, 2, true),
+                               window_item(w + 0x1fe0, 15, false), window_item(w + 0x2000, 1, true)};
+    run_list("pairs_across_boundaries", memory, items);
+  }
+  {
+    std::vector<Item> items;
+    sequential_items(items, w + 0xfc0, w + 0x1040);
+    run_list("straddler_page", memory, items);
+  }
+  {
+    std::vector<Item> items = {window_item(w + 0xfe0, 15, false),
+                               window_item(w + 0x1000, 15, false, kFaultPage),
+                               marker(Item::kDrain), marker(Item::kFlush),
+                               window_item(w + 0x1000, 15, false)};
+    run_list("straddler_page_fault", memory, items);
+  }
+  {
+    std::vector<Item> items = {window_item(w + 0xfe0, 15, false),
+                               window_item(w + 0x1000, 3, true, kFaultNone, true),
+                               marker(Item::kDrain), marker(Item::kFlush),
+                               window_item(w + 0x1000, 15, false)};
+    run_list("straddler_fill_error", memory, items);
+  }
+  {
+    std::vector<Item> items = {window_item(w + 6, 15, false, kFaultAccess), marker(Item::kDrain),
+                               marker(Item::kFlush), window_item(w + 30, 15, false, kFaultPage),
+                               marker(Item::kDrain), marker(Item::kFlush),
+                               window_item(w + 64, 9, true, kFaultNone, true),
+                               marker(Item::kFlush), window_item(w + 96, 15, false)};
+    run_list("faults_without_carry", memory, items);
+  }
+
+  // Empty block, partial ends, taken end on a straddler
+  {
+    std::vector<Item> items = {window_item(w + 30, 15, false), window_item(w + 32, 0, true),
+                               window_item(w + 30, 15, false), window_item(w + 32, 15, true),
+                               window_item(w + 30, 15, true), window_item(w + 0xffe, 15, false),
+                               window_item(w + 0x1000, 1, true)};
+    run_list("empty_and_partial", memory, items);
+  }
+  {
+    Memory local(seed + 1);
+    local.code(w, {i_type(0x13, 1, 0, 1, 1), i_type(0x13, 2, 0, 2, 2), 0x0485, i_type(0x13, 3, 0, 3, 3)});
+    std::vector<Item> items;
+    for (unsigned end = 0; end < 8; ++end) items.push_back(window_item(w, end, true));
+    run_list("taken_inside_instruction", local, items);
+  }
+
+  // Breakpoints on each half of a pair, on a straddler and inside an instruction
+  {
+    Memory local(seed + 2);
+    uint64_t at = local.code(w, {0x000122b7, 0x00128293, 0x000123b7, 0x00138393, 0x8082});
+    for (; at < w + 30; at += 2) local.put(at, 0x0485);
+    local.code(w + 30, {0x000124b7, 0x00148493, 0x0485});
+    std::vector<Item> items = {window_item(w, 15, false), window_item(w + 32, 4, true),
+                               window_item(w + 0, 8, true)};
+    run_list("breakpoints", local, items, [&](Bench& bench) {
+      bench.arm(0, true, w);       // first of the first pair
+      bench.arm(1, true, w + 12);  // second of the second pair
+      bench.arm(2, true, w + 30);  // straddler
+      bench.arm(3, true, w + 6);   // upper half of a 32-bit instruction
+    });
+  }
+
+  // Flush with a dangling halfword, window in the flush cycle and right after it
+  {
+    std::vector<Item> items = {window_item(w + 20, 15, false), marker(Item::kDrain),
+                               marker(Item::kFlush), window_item(w + 32, 4, true),
+                               window_item(w + 20, 15, false), marker(Item::kFlush),
+                               window_item(w + 32, 4, true), window_item(w + 20, 15, false),
+                               window_item(w + 32, 15, false), marker(Item::kFlush),
+                               window_item(w + 40, 15, false)};
+    run_list("flush_drops_carry", memory, items,
+             [](Bench& bench) { bench.settings.flush_in_flight = 100; });
+  }
+
+  // Reset in mid traffic and a window in the first cycle after it
+  {
+    std::vector<Item> items;
+    sequential_items(items, w, w + 0x100);
+    items.push_back(marker(Item::kReset));
+    sequential_items(items, w + 0x20, w + 0x100);
+    run_list("reset_traffic", memory, items,
+             [](Bench& bench) { bench.settings.ready_percent = 60; });
+  }
+
+  // Pairs at the fourth slot and one-instruction blocks
+  {
+    Memory local(seed + 3);
+    uint64_t at = w;
+    for (unsigned shift = 0; shift < 6; ++shift) {
+      for (unsigned i = 0; i < shift; ++i) at = local.code(at, {0x0485});
+      at = local.code(at, {0x000122b7, 0x00128293});
+    }
+    std::vector<Item> items;
+    sequential_items(items, w, at + 32);
+    items.push_back(marker(Item::kFlush));
+    for (unsigned i = 0; i < 40; ++i) items.push_back(window_item(w + 2 * (i % 14), (i % 14) + 1, true));
+    run_list("group_packing", local, items);
+  }
+}
+
+// RANDOM TESTS
+struct RandomConfig {
+  const char* name;
+  Mix mix;
+  unsigned blocks;
+  unsigned taken_percent;
+  unsigned fault_percent;
+  unsigned flush_percent;
+  unsigned bkpt_percent;
+  Settings settings;
+  uint64_t region_bytes = 0x3000;
+};
+
+void random_tests(Result& result, uint64_t seed) {
+  Settings stalls;
+  stalls.ready_percent = 70;
+  stalls.stall_burst = 3;
+  stalls.window_percent = 80;
+  stalls.latency = 2;
+  stalls.flush_in_flight = 50;
+  Settings smooth;
+  smooth.latency = 1;
+  Settings slow;
+  slow.ready_percent = 30;
+  slow.latency = 3;
+  slow.window_percent = 50;
+
+  const std::vector<RandomConfig> configs = {
+      {"random_mixed", Mix{}, 3000, 30, 1, 1, 20, stalls},
+      {"random_compressed", Mix{90, 10, 10, 1}, 3000, 25, 1, 1, 20, stalls},
+      {"random_wide", Mix{5, 10, 2, 0}, 3000, 20, 0, 0, 0, smooth},
+      {"random_pairs", Mix{50, 60, 5, 2}, 3000, 30, 1, 1, 30, stalls},
+      {"random_nops", Mix{50, 10, 50, 0}, 2000, 30, 0, 1, 10, slow},
+      {"random_faults", Mix{}, 2000, 40, 8, 2, 20, stalls},
+      {"random_short_blocks", Mix{60, 20, 5, 1}, 4000, 85, 1, 1, 20, smooth},
+      {"random_breakpoints", Mix{40, 40, 5, 1}, 3000, 40, 1, 1, 100, stalls, 0x100},
+  };
+
+  unsigned index = 0;
+  for (const RandomConfig& config : configs) {
+    uint64_t test_seed = seed * 1000003 + index++;
+    std::mt19937_64 random(test_seed);
+    Memory memory(test_seed);
+    CodeWriter writer(memory, random);
+
+    // One region at the bottom of VA and one at the top, each across pages
+    const uint64_t low = 0x10000, high = (uint64_t(1) << 39) - 0x4000;
+    const uint64_t size = config.region_bytes;
+    std::vector<uint64_t> starts = writer.region(low, low + size, config.mix);
+    std::vector<uint64_t> more = writer.region(high, high + size, config.mix);
+    starts.insert(starts.end(), more.begin(), more.end());
+    auto target = [&]() {
+      if (random() % 4 == 0) return starts[random() % starts.size()];
+      uint64_t base = random() % 2 ? low : high;
+      return base + 2 * (random() % (size / 2));
+    };
+
+    Bench bench(config.name, memory, test_seed);
+    bench.settings = config.settings;
+    for (int i = 0; i < int(Model::kBreakpoints); ++i) {
+      uint64_t address = random() % 3 ? starts[random() % starts.size()] : target();
+      bench.arm(i, random() % 100 < config.bkpt_percent * 3, address);
+    }
+
+    // Generator state
+    auto pc = std::make_shared<uint64_t>(target());
+    auto left = std::make_shared<unsigned>(config.blocks);
+    // After a fault nothing more is sent until a flush, which sometimes waits
+    // for the fault slot to drain
+    enum Phase { kRunning, kStopped, kDrained };
+    auto phase = std::make_shared<Phase>(kRunning);
+    auto source = [&, pc, left, phase](Item& item) {
+      if (*left == 0) return false;
+      --*left;
+      if (*phase == kStopped && random() % 2) {
+        item = marker(Item::kDrain);
+        *phase = kDrained;
+        return true;
+      }
+      if (*phase != kRunning || random() % 1000 < config.flush_percent * 10) {
+        item = marker(Item::kFlush);
+        *phase = kRunning;
+        *pc = target();
+        return true;
+      }
+      if (random() % 200 == 0) {
+        item = marker(Item::kIdle, 1 + unsigned(random() % 20));
+        return true;
+      }
+      unsigned start_hw = (*pc >> 1) & 15;
+      bool taken = random() % 100 < config.taken_percent;
+      unsigned end_hw = taken ? start_hw + unsigned(random() % (16 - start_hw)) : 15;
+      item = window_item(*pc, end_hw, taken);
+      if (random() % 1000 < config.fault_percent * 10) {
+        unsigned kind = unsigned(random() % 3);
+        if (kind == 2) item.block.fill_error = true;
+        else item.block.translation_fault = kind + 1;
+        *phase = kStopped;
+      }
+      item.block.legacy_only = random() % 2;
+      *pc = taken ? (random() % 8 == 0 ? ((*pc & ~uint64_t(31)) + 32) : target())
+                  : (*pc & ~uint64_t(31)) + 32;
+      return true;
+    };
+
+    bool good = bench.run(source);
+    const Stats& s = bench.stats;
+    std::printf("%-32s %s (%llu windows, %llu groups, %llu slots, %llu pairs, %llu straddlers, "
+                "%llu partial, %llu empty, %llu faults, %llu breakpoints, %llu five-slot, "
+                "%llu two-block)\n",
+                config.name, good ? "pass" : "FAIL", (unsigned long long)s.windows,
+                (unsigned long long)s.groups, (unsigned long long)s.slots,
+                (unsigned long long)s.fused, (unsigned long long)s.straddlers,
+                (unsigned long long)s.partial, (unsigned long long)s.empty,
+                (unsigned long long)s.faults, (unsigned long long)s.breakpoints,
+                (unsigned long long)s.five, (unsigned long long)s.two_blocks);
+    result.add(config.name, good);
+  }
+}
+
+// THROUGHPUT
+void throughput(Result& result, uint64_t seed) {
+  const double kTarget = 3.95;
+  for (unsigned offset : {0u, 2u}) {
+    for (unsigned latency : {0u, 2u}) {
+      std::mt19937_64 random(seed);
+      Memory memory(seed);
+      CodeWriter writer(memory, random);
+      const uint64_t base = 0x20000;
+      const uint64_t end = base + 32 * 1000;
+      if (offset) memory.put(base, 0x0485);
+      for (uint64_t at = base + offset; at < end + 32; at += 4)
+        memory.put(at, r_type(0x33, 1 + at % 31, 0, 5, 6, 0));
+      std::vector<Item> items;
+      sequential_items(items, base, end);
+
+      std::string name = "throughput_offset" + std::to_string(offset) + "_latency" +
+                         std::to_string(latency);
+      Bench bench(name, memory, seed);
+      bench.settings.latency = latency;
+      bool good = bench.run(list_source(items));
+      double span = double(bench.last_transfer - bench.first_transfer + 1);
+      double rate = double(bench.stats.slots) / span;
+      std::printf("%-32s %s (%.3f instructions per cycle over %.0f cycles, target %.2f)\n",
+                  name.c_str(), good && rate >= kTarget ? "pass" : "FAIL", rate, span, kTarget);
+      if (good && rate < kTarget)
+        std::printf("FAIL %s: %.3f instructions per cycle with slot_ready_i high\n", name.c_str(),
+                    rate);
+      result.add(name, good && rate >= kTarget);
+    }
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 11;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg == "--seed" && i + 1 < argc) seed = std::stoull(argv[++i]);
+    else if (arg.rfind("+verilator", 0) == 0) continue;
+    else {
+      std::fprintf(stderr, "usage: %s [--seed N]\n", argv[0]);
+      return 2;
+    }
+  }
+  Verilated::commandArgs(argc, argv);
+
+  Result result;
+  directed(result, seed);
+  random_tests(result, seed);
+  throughput(result, seed);
+
+  std::printf("test-aligner seed %llu: %d of %d tests pass\n", (unsigned long long)seed,
+              result.tests - result.failed, result.tests);
+  for (const std::string& name : result.failing) std::printf("  failing: %s\n", name.c_str());
+  return result.failed ? 1 : 0;
+}
