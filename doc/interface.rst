@@ -136,7 +136,9 @@ ITLB
      - 0 none, 1 page fault, 2 access fault
 
 At most one request is made per cycle. Several may be outstanding, up to
-four. The ITLB answers every accepted request, including those made before a
+four. A request held without a transfer is withdrawn in a cycle in which
+``redirect_valid_i`` or ``resync_valid_o`` is high; otherwise it is held with
+the same page until it is taken. The ITLB answers every accepted request, including those made before a
 redirect or resync. The front end discards those answers. There is no ready
 on the response.
 
@@ -645,8 +647,8 @@ Delivery, release and resync
 
 Each block carries its FTQ sequence number (``seq``). The first block taken
 from the predictor after reset has ``seq`` 0 and every later block taken
-(and not dropped) has the next number, modulo twice the FTQ depth (64 at
-the default depth of 32). Redirects and resyncs do not restart the count. A block's FTQ entry is kept after its micro-ops are read, and it
+(and not dropped) has the next number, modulo 64, whatever the FTQ depth.
+Redirects and resyncs do not restart the count. A block's FTQ entry is kept after its micro-ops are read, and it
 is released when a micro-op of a younger block is taken by rename. The
 block that supplied a straddler's first halfword is therefore kept until the
 straddler is taken.
