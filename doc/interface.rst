@@ -715,7 +715,9 @@ Collisions
    * - snoop and retained blocks
      - any match resyncs before the ack
    * - snoop and a fetch competing for the tag read
-     - the order is free within a bound; the snoop waits at most 8 cycles
+     - the order is free within a bound; the snoop's tag read waits at most
+       3 cycles, and its ack is raised at most 8 cycles after the snoop is
+       taken
    * - fence.i and anything in flight
      - everything fetched before the fence.i is flushed by its resync; an
        outstanding miss is poisoned; nothing is installed from it

@@ -1,0 +1,150 @@
+// Instruction cache valid bits, pseudo-LRU trees and way predictor in flops.
+`include "tk_assert.svh"
+
+module tk_icache_state
+  import tk_pkg::*;
+(
+    input logic clk_i,
+    // The assertions also sample the reset through disable iff.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // WAY PREDICTION AT I1
+    input  logic [IC_SET_W-1:0] predict_set_i,
+    output logic [IC_WAY_W-1:0] predict_way_o,
+
+    // LOOKUP AT I2 AND SNOOP COMPARE
+    input  logic [IC_SET_W-1:0] lookup_set_i,
+    output logic [ IC_WAYS-1:0] lookup_valid_o,
+    output logic [IC_WAY_W-1:0] lookup_lru_way_o,
+    input  logic [IC_SET_W-1:0] snoop_set_i,
+    output logic [ IC_WAYS-1:0] snoop_valid_o,
+
+    // INVALIDATION
+    input logic                clear_valid_i,
+    input logic [IC_SET_W-1:0] clear_set_i,
+    input logic [ IC_WAYS-1:0] clear_ways_i,
+    input logic                flash_clear_i,
+
+    // FILL INSTALL
+    input logic                install_i,
+    input logic [IC_SET_W-1:0] install_set_i,
+    input logic [IC_WAY_W-1:0] install_way_i,
+
+    // HIT AND REPLAY UPDATES
+    input logic                touch_i,
+    input logic [IC_SET_W-1:0] touch_set_i,
+    input logic [IC_WAY_W-1:0] touch_way_i,
+    input logic                train_i,
+    input logic [IC_SET_W-1:0] train_set_i,
+    input logic [IC_WAY_W-1:0] train_way_i
+);
+
+  localparam int unsigned PLRU_W = IC_WAYS - 1;
+
+  typedef logic [PLRU_W-1:0] plru_t;
+
+  logic  [IC_SETS-1:0][ IC_WAYS-1:0] valid_q;
+  logic  [IC_SETS-1:0][ IC_WAYS-1:0] valid_d;
+  plru_t [IC_SETS-1:0]               plru_q;
+  plru_t [IC_SETS-1:0]               plru_d;
+  logic  [IC_SETS-1:0][IC_WAY_W-1:0] predict_q;
+  logic  [IC_SETS-1:0][IC_WAY_W-1:0] predict_d;
+
+  // Tree bit 0 points at the older half, bits 1 and 2 at the older way of
+  // ways 0-1 and 2-3.
+  function automatic plru_t plru_touch(plru_t tree, logic [IC_WAY_W-1:0] way);
+    plru_t next = tree;
+    next[0] = !way[1];
+    if (way[1]) begin
+      next[2] = !way[0];
+    end else begin
+      next[1] = !way[0];
+    end
+    return next;
+  endfunction
+
+  function automatic logic [IC_WAY_W-1:0] plru_victim(plru_t tree);
+    return tree[0] ? {1'b1, tree[2]} : {1'b0, tree[1]};
+  endfunction
+
+  // READ PORTS
+  // Clears being applied this cycle are hidden from both compares, so no
+  // window or snoop hit can use a way in the cycle its notice goes out.
+  logic [IC_WAYS-1:0] lookup_clear;
+  logic [IC_WAYS-1:0] snoop_clear;
+
+  assign lookup_clear = (clear_valid_i && clear_set_i == lookup_set_i) ? clear_ways_i : '0;
+  assign snoop_clear = (clear_valid_i && clear_set_i == snoop_set_i) ? clear_ways_i : '0;
+  assign lookup_valid_o = flash_clear_i ? '0 : valid_q[lookup_set_i] & ~lookup_clear;
+  assign snoop_valid_o = flash_clear_i ? '0 : valid_q[snoop_set_i] & ~snoop_clear;
+  assign lookup_lru_way_o = plru_victim(plru_q[lookup_set_i]);
+  assign predict_way_o = predict_q[predict_set_i];
+
+  // UPDATES
+  always_comb begin
+    valid_d = valid_q;
+    plru_d = plru_q;
+    predict_d = predict_q;
+
+    if (clear_valid_i) begin
+      valid_d[clear_set_i] = valid_d[clear_set_i] & ~clear_ways_i;
+    end
+    if (install_i) begin
+      valid_d[install_set_i][install_way_i] = 1'b1;
+    end
+    if (flash_clear_i) begin
+      valid_d = '0;
+    end
+
+    if (touch_i) begin
+      plru_d[touch_set_i] = plru_touch(plru_d[touch_set_i], touch_way_i);
+    end
+    if (install_i) begin
+      plru_d[install_set_i] = plru_touch(plru_d[install_set_i], install_way_i);
+    end
+
+    if (train_i) begin
+      predict_d[train_set_i] = train_way_i;
+    end
+    if (install_i) begin
+      predict_d[install_set_i] = install_way_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      plru_q <= '0;
+      predict_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      plru_q <= plru_d;
+      predict_q <= predict_d;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [IC_SETS-1:0][IC_WAYS-1:0] unnoticed_clear;
+
+  always_comb begin
+    unnoticed_clear = valid_q & ~valid_d;
+    if (clear_valid_i) begin
+      unnoticed_clear[clear_set_i] = unnoticed_clear[clear_set_i] & ~clear_ways_i;
+    end
+    if (flash_clear_i) begin
+      unnoticed_clear = '0;
+    end
+  end
+
+  `TK_ASSERT(clear_with_notice, unnoticed_clear == '0)
+`endif
+  `TK_ASSERT(install_into_invalid_way,
+             install_i |-> !valid_q[install_set_i][install_way_i] || flash_clear_i)
+  `TK_ASSERT(
+      install_not_cleared,
+      (install_i && clear_valid_i && clear_set_i == install_set_i) |-> !clear_ways_i[install_way_i])
+
+endmodule
