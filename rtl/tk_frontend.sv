@@ -1,0 +1,349 @@
+// Instruction-delivery front end: fetch target queue to micro-op queue.
+`include "tk_assert.svh"
+
+module tk_frontend
+  import tk_pkg::*;
+#(
+  parameter int unsigned FTQ_ENTRIES = FTQ_DEPTH,
+  parameter int unsigned UQ_ENTRIES = UQ_DEPTH
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // PREDICTOR
+  input  logic        [PRED_WIDTH-1:0] pred_valid_i,
+  input  pred_block_t [PRED_WIDTH-1:0] pred_block_i,
+  output logic                         pred_ready_o,
+  output logic                         resync_valid_o,
+  output va_t                          resync_pc_o,
+
+  // ITLB
+  output logic   itlb_req_valid_o,
+  input  logic   itlb_req_ready_i,
+  output vpn_t   itlb_req_vpn_o,
+  output asid_t  itlb_req_asid_o,
+  output logic   itlb_req_xlate_o,
+  input  logic   itlb_resp_valid_i,
+  input  ppn_t   itlb_resp_ppn_i,
+  input  fault_e itlb_resp_fault_i,
+
+  // L2
+  output logic                   l2_req_valid_o,
+  input  logic                   l2_req_ready_i,
+  output pa_line_t               l2_req_line_o,
+  input  logic                   l2_fill_valid_i,
+  input  logic [WINDOW_BITS-1:0] l2_fill_data_i,
+  input  logic                   l2_fill_error_i,
+  input  logic                   l2_snoop_valid_i,
+  output logic                   l2_snoop_ready_o,
+  input  pa_line_t               l2_snoop_line_i,
+  output logic                   l2_snoop_ack_valid_o,
+  input  logic                   l2_snoop_ack_ready_i,
+
+  // RENAME
+  output logic [DELIVER_WIDTH-1:0] uop_valid_o,
+  output uop_t [DELIVER_WIDTH-1:0] uop_o,
+  input  logic                     uop_ready_i,
+  input  logic                     redirect_valid_i,
+  input  va_t                      redirect_pc_i,
+  input  asid_t                    redirect_asid_i,
+  input  logic                     redirect_xlate_i,
+
+  // MAINTENANCE
+  input  logic  fencei_valid_i,
+  output logic  fencei_ready_o,
+  output logic  fencei_done_o,
+  input  logic  sfence_valid_i,
+  output logic  sfence_ready_o,
+  // The sfence.vma scope selects micro-op cache entries, which are not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-port"
+  input  logic  sfence_all_i,
+  input  asid_t sfence_asid_i,
+  `pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic  sfence_done_o,
+
+  // REGISTERS
+  input  logic                  reg_req_valid_i,
+  output logic                  reg_req_ready_o,
+  input  logic                  reg_req_write_i,
+  input  logic [REG_ADDR_W-1:0] reg_req_addr_i,
+  input  logic [REG_DATA_W-1:0] reg_req_wdata_i,
+  output logic                  reg_resp_valid_o,
+  output logic [REG_DATA_W-1:0] reg_resp_rdata_o,
+  output logic                  reg_resp_error_o
+);
+
+
+  // FLUSH AND RESYNC
+  logic flush;
+  logic resync_valid;
+  logic resync_req;
+  logic fencei_resync_req;
+  logic bkpt_resync_req;
+
+  assign flush = redirect_valid_i | resync_valid;
+  assign resync_req = fencei_resync_req | bkpt_resync_req;
+  assign resync_valid_o = resync_valid;
+
+  // CONFIGURATION
+  // Read by the micro-op cache and path controller, which are not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  config_t config_q;
+  `pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
+  bkpt_t [BKPT_COUNT-1:0] bkpt;
+
+  // FTQ TO INSTRUCTION CACHE
+  logic fetch_valid;
+  logic fetch_ready;
+  fetch_t fetch;
+
+  // INSTRUCTION CACHE TO ALIGNER
+  logic window_valid;
+  window_t window;
+  logic window_credit;
+
+  // ALIGNER TO DECODER
+  logic [ALIGN_WIDTH-1:0] slot_valid;
+  slot_t [ALIGN_WIDTH-1:0] slot;
+  logic slot_ready;
+
+  // DECODER TO QUEUE
+  logic [DECODE_WIDTH-1:0] dec_valid;
+  uop_t [DECODE_WIDTH-1:0] dec_uop;
+  // Read by the micro-op cache and path controller, which are not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic [1:0] dec_done_valid;
+  seq_t [1:0] dec_done_seq;
+  `pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DELIVER_WIDTH-1:0] wr_valid;
+  uop_t [DELIVER_WIDTH-1:0] wr_uop;
+  logic wr_ready;
+
+  // DELIVERY
+  logic deliver_valid;
+  deliver_t deliver;
+  logic [2:0] deliver_uoc;
+  logic [2:0] deliver_legacy;
+  logic [6:0] deliver_insts;
+
+  // SNOOP CHECK
+  logic snoop_check_valid;
+  pa_line_t snoop_check_line;
+  logic snoop_check_hit;
+
+  // EVICTION NOTICES
+  // Read by the micro-op cache and path controller, which are not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic evict_valid;
+  logic [IC_SET_W-1:0] evict_set;
+  logic [IC_WAYS-1:0] evict_ways;
+  `pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // STATUS AND EVENTS
+  logic ic_data_read;
+  logic parity_error;
+  logic snoop_hit;
+  errinfo_t errinfo;
+  events_t events;
+  status_t status;
+
+  // SFENCE.VMA
+  logic sfence_done_q;
+
+  tk_ftq #(
+    .ENTRIES(FTQ_ENTRIES)
+  ) u_ftq (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .flush_i            (flush),
+    .pred_valid_i       (pred_valid_i),
+    .pred_block_i       (pred_block_i),
+    .pred_ready_o       (pred_ready_o),
+    .redirect_valid_i   (redirect_valid_i),
+    .redirect_pc_i      (redirect_pc_i),
+    .redirect_asid_i    (redirect_asid_i),
+    .redirect_xlate_i   (redirect_xlate_i),
+    .resync_req_i       (resync_req),
+    .resync_valid_o     (resync_valid),
+    .resync_pc_o        (resync_pc_o),
+    .itlb_req_valid_o   (itlb_req_valid_o),
+    .itlb_req_ready_i   (itlb_req_ready_i),
+    .itlb_req_vpn_o     (itlb_req_vpn_o),
+    .itlb_req_asid_o    (itlb_req_asid_o),
+    .itlb_req_xlate_o   (itlb_req_xlate_o),
+    .itlb_resp_valid_i  (itlb_resp_valid_i),
+    .itlb_resp_ppn_i    (itlb_resp_ppn_i),
+    .itlb_resp_fault_i  (itlb_resp_fault_i),
+    .sfence_i           (sfence_valid_i & sfence_ready_o),
+    .bkpt_i             (bkpt),
+    .fetch_valid_o      (fetch_valid),
+    .fetch_ready_i      (fetch_ready),
+    .fetch_o            (fetch),
+    .deliver_valid_i    (deliver_valid),
+    .deliver_i          (deliver),
+    .snoop_check_valid_i(snoop_check_valid),
+    .snoop_check_line_i (snoop_check_line),
+    .snoop_check_hit_o  (snoop_check_hit)
+  );
+
+  tk_icache u_icache (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .flush_i             (flush),
+    .fetch_valid_i       (fetch_valid),
+    .fetch_ready_o       (fetch_ready),
+    .fetch_i             (fetch),
+    .window_valid_o      (window_valid),
+    .window_o            (window),
+    .window_credit_i     (window_credit),
+    .l2_req_valid_o      (l2_req_valid_o),
+    .l2_req_ready_i      (l2_req_ready_i),
+    .l2_req_line_o       (l2_req_line_o),
+    .l2_fill_valid_i     (l2_fill_valid_i),
+    .l2_fill_data_i      (l2_fill_data_i),
+    .l2_fill_error_i     (l2_fill_error_i),
+    .l2_snoop_valid_i    (l2_snoop_valid_i),
+    .l2_snoop_ready_o    (l2_snoop_ready_o),
+    .l2_snoop_line_i     (l2_snoop_line_i),
+    .l2_snoop_ack_valid_o(l2_snoop_ack_valid_o),
+    .l2_snoop_ack_ready_i(l2_snoop_ack_ready_i),
+    .snoop_check_valid_o (snoop_check_valid),
+    .snoop_check_line_o  (snoop_check_line),
+    .snoop_check_hit_i   (snoop_check_hit),
+    .evict_valid_o       (evict_valid),
+    .evict_set_o         (evict_set),
+    .evict_ways_o        (evict_ways),
+    .fencei_valid_i      (fencei_valid_i),
+    .fencei_ready_o      (fencei_ready_o),
+    .fencei_done_o       (fencei_done_o),
+    .fencei_resync_req_o (fencei_resync_req),
+    .resync_valid_i      (resync_valid),
+    .ic_data_read_o      (ic_data_read),
+    .parity_error_o      (parity_error),
+    .snoop_hit_o         (snoop_hit),
+    .errinfo_o           (errinfo)
+  );
+
+  tk_aligner u_aligner (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .flush_i        (flush),
+    .window_valid_i (window_valid),
+    .window_i       (window),
+    .window_credit_o(window_credit),
+    .slot_valid_o   (slot_valid),
+    .slot_o         (slot),
+    .slot_ready_i   (slot_ready)
+  );
+
+  tk_decoder u_decoder (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush),
+    .slot_valid_i(slot_valid),
+    .slot_i      (slot),
+    .slot_ready_o(slot_ready),
+    .uop_valid_o (dec_valid),
+    .uop_o       (dec_uop),
+    .done_valid_o(dec_done_valid),
+    .done_seq_o  (dec_done_seq),
+    .uop_ready_i (wr_ready)
+  );
+
+  // LEGACY WRITES
+  // Every block takes the legacy path until the path controller lands.
+  always_comb begin
+    wr_valid = '0;
+    wr_uop = '0;
+    for (int slot_index = 0; slot_index < DECODE_WIDTH; slot_index++) begin
+      wr_valid[slot_index] = dec_valid[slot_index];
+      wr_uop[slot_index] = dec_uop[slot_index];
+    end
+  end
+
+  tk_uop_queue #(
+    .ENTRIES(UQ_ENTRIES)
+  ) u_uop_queue (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .flush_i         (flush),
+    .resync_i        (resync_valid),
+    .wr_valid_i      (wr_valid),
+    .wr_uop_i        (wr_uop),
+    .wr_ready_o      (wr_ready),
+    .uop_valid_o     (uop_valid_o),
+    .uop_o           (uop_o),
+    .uop_ready_i     (uop_ready_i),
+    .deliver_valid_o (deliver_valid),
+    .deliver_o       (deliver),
+    .deliver_uoc_o   (deliver_uoc),
+    .deliver_legacy_o(deliver_legacy),
+    .deliver_insts_o (deliver_insts)
+  );
+
+  // MAINTENANCE
+  // sfence.vma completes in one cycle while the legacy path is the only one.
+  assign sfence_ready_o = rst_ni;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sfence_done_q <= 1'b0;
+    end else begin
+      sfence_done_q <= sfence_valid_i;
+    end
+  end
+
+  assign sfence_done_o = sfence_done_q;
+
+  // EVENTS AND STATUS
+  always_comb begin
+    events = '0;
+    events.uops_uoc = deliver_uoc;
+    events.uops_legacy = deliver_legacy;
+    events.insts = deliver_insts;
+    events.ic_data_read = ic_data_read;
+    events.parity_error = parity_error;
+    events.snoop_hit = snoop_hit;
+    events.resync = resync_valid;
+  end
+
+  assign status = '0;
+
+  tk_regs u_regs (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .req_valid_i      (reg_req_valid_i),
+    .req_ready_o      (reg_req_ready_o),
+    .req_write_i      (reg_req_write_i),
+    .req_addr_i       (reg_req_addr_i),
+    .req_wdata_i      (reg_req_wdata_i),
+    .resp_valid_o     (reg_resp_valid_o),
+    .resp_rdata_o     (reg_resp_rdata_o),
+    .resp_error_o     (reg_resp_error_o),
+    .config_o         (config_q),
+    .bkpt_o           (bkpt),
+    .bkpt_resync_req_o(bkpt_resync_req),
+    .resync_valid_i   (resync_valid),
+    .status_i         (status),
+    .errinfo_i        (errinfo),
+    .events_i         (events)
+  );
+
+  // ASSERTIONS
+  `TK_ASSERT(uop_valid_contiguous_a, (uop_valid_o & (uop_valid_o + 1'b1)) == '0)
+  `TK_ASSERT_KNOWN(uop_valid_known_a, uop_valid_o)
+  `TK_ASSERT_KNOWN(pred_ready_known_a, pred_ready_o)
+
+endmodule
