@@ -869,7 +869,7 @@ std::vector<ModelUop> Model::build(const std::vector<ModelSlot>& slots) {
         continue;
       }
       case kSlotPartial:
-        uops.push_back(marker(slot, kExcPartial, 4));
+        uops.push_back(marker(slot, slot.bkpt ? kExcBreakpoint : kExcPartial, 4));
         continue;
       default:
         break;
