@@ -92,7 +92,10 @@ mutate() {
   local text=$1 seed=$2 op new choices=()
   for op in "${operators[@]}"; do
     new=$(sed -E "$op" <<<"$text")
-    [[ $new != "$text" ]] && choices+=("$new")
+    [[ $new != "$text" ]] || continue
+    # A zero written as another zero is no fault
+    [[ $text =~ (<=|=)\ *([0-9]*\'[bdh]?0+|0)\;$ && $new =~ (<=|=)\ *\'0\;$ ]] && continue
+    choices+=("$new")
   done
   ((${#choices[@]})) || return 1
   printf '%s\n' "${choices[@]}" | shuf -n 1 --random-source=<(seeded "$seed")
