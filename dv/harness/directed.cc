@@ -1,0 +1,1123 @@
+#include "directed.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <set>
+
+namespace harness {
+
+namespace {
+
+using Symbols = std::map<std::string, uint64_t>;
+using PageTable = std::map<uint64_t, Translation>;
+
+// SETUP HELPERS
+Symbols load_symbols(Bench& bench) {
+  Symbols symbols;
+  std::string error;
+  if (!elf_symbols(bench.options.elf, symbols, error)) bench.fail(error);
+  return symbols;
+}
+
+uint64_t symbol(Bench& bench, const Symbols& symbols, const std::string& name) {
+  auto found = symbols.find(name);
+  if (found == symbols.end()) bench.fail("program " + bench.options.elf + " has no symbol " + name);
+  return found->second;
+}
+
+BranchChoice coin(uint64_t seed) {
+  auto random = std::make_shared<Random>(seed * 7919 + 17);
+  return [random](uint64_t, uint64_t) { return random->chance(0.5); };
+}
+
+Trace loop_trace(Bench& bench, size_t count) {
+  Trace trace;
+  walk(trace, bench.program, bench.program.entry, count, coin(bench.options.seed));
+  return trace;
+}
+
+// Turns the entry at index into the exception it raises, followed by the
+// same instruction again for the retry.
+void insert_trap(Trace& trace, size_t index, const Special& special) {
+  trace.pc.insert(trace.pc.begin() + long(index), trace.pc[index]);
+  trace.length.insert(trace.length.begin() + long(index), trace.length[index]);
+  std::map<size_t, Special> moved;
+  for (auto& [at, entry] : trace.special) moved[at >= index ? at + 1 : at] = entry;
+  moved[index] = special;
+  trace.special = std::move(moved);
+}
+
+Special trap(unsigned exc, int exc_high, const std::string& name,
+             std::function<void(Bench&)> action = {}) {
+  Special special;
+  special.exc = exc;
+  special.exc_high = exc_high;
+  special.name = name;
+  special.action = std::move(action);
+  return special;
+}
+
+// Flips bit 10 of the immediate of every 32-bit addi (rd not x0) of the trace
+// that lies in a PA line, so that the code keeps its shape and flow but
+// decodes differently.
+unsigned mutate_line(Bench& bench, uint64_t line, const Context& context = Context()) {
+  std::set<uint64_t> starts(bench.trace.pc.begin(), bench.trace.pc.end());
+  unsigned changed = 0;
+  for (uint64_t pc : starts) {
+    uint64_t pa = bench.pa_of(context, pc);
+    if ((pa >> 6) != line || ((pa + 3) >> 6) != line) continue;
+    uint32_t raw = 0;
+    for (unsigned i = 0; i < 4; i++) raw |= uint32_t(bench.memory.byte(pa + i)) << (8 * i);
+    if ((raw & 3) != 3 || (raw & 0x707f) != 0x13 || ((raw >> 7) & 31) == 0) continue;
+    raw ^= uint32_t(1) << 30;
+    bench.memory.write(pa, {uint8_t(raw), uint8_t(raw >> 8), uint8_t(raw >> 16), uint8_t(raw >> 24)});
+    changed++;
+  }
+  return changed;
+}
+
+std::set<uint64_t> trace_lines(Bench& bench) {
+  std::set<uint64_t> lines;
+  for (uint64_t pc : bench.trace.pc) lines.insert(bench.pa_of(bench.trace.initial, pc) >> 6);
+  return lines;
+}
+
+// Micro-ops the program's labels promise: expect_fuse_KIND_*, expect_nofuse_*,
+// expect_count_N_* and expect_nop_N_*.
+struct Expectation {
+  std::string label;
+  int fuse = -1;
+  int op = -1;
+  int count = -1;
+  uint64_t seen = 0;
+};
+
+class Expectations {
+ public:
+  void add(Bench& bench, const Symbols& symbols, const std::function<bool(const std::string&)>& keep) {
+    static const struct {
+      const char* prefix;
+      int fuse;
+      int op;
+    } kinds[] = {{"expect_fuse_li", kFuseLuiAddi, kOpLi},    {"expect_fuse_la", kFuseAuipcAddi, kOpLa},
+                 {"expect_fuse_call", kFuseAuipcJalr, kOpCallFar}, {"expect_fuse_jump", kFuseAuipcJalr, kOpJumpFar},
+                 {"expect_fuse_zext", kFuseZext, kOpZextW}, {"expect_nofuse", kFuseNone, -1}};
+    for (const auto& [name, address] : symbols) {
+      if (name.rfind("expect_", 0) != 0 || !keep(name)) continue;
+      Expectation expectation;
+      expectation.label = name;
+      for (const auto& kind : kinds)
+        if (name.rfind(kind.prefix, 0) == 0) {
+          expectation.fuse = kind.fuse;
+          expectation.op = kind.op;
+        }
+      unsigned count = 0;
+      if (std::sscanf(name.c_str(), "expect_count_%u", &count) == 1) expectation.count = int(count);
+      if (std::sscanf(name.c_str(), "expect_nop_%u", &count) == 1) {
+        expectation.count = int(count);
+        expectation.op = kOpNop;
+      }
+      if (expectation.fuse < 0 && expectation.count < 0) bench.fail("unknown expectation label " + name);
+      by_pc_[address] = expectation;
+    }
+    if (by_pc_.empty()) bench.fail("program has no expectation labels");
+  }
+
+  void check(Bench& bench, const ModelUop& uop, const Block& block, bool correct) {
+    if (!correct || block.leaves || uop.exc) return;
+    auto found = by_pc_.find(uop.pc);
+    if (found == by_pc_.end()) return;
+    Expectation& expectation = found->second;
+    bool good = (expectation.fuse < 0 || int(uop.fuse) == expectation.fuse) &&
+                (expectation.op < 0 || int(uop.op) == expectation.op) &&
+                (expectation.count < 0 || int(uop.count) == expectation.count);
+    if (!good)
+      bench.fail("at " + expectation.label + " expected" +
+                 (expectation.fuse >= 0 ? " fuse " + std::to_string(expectation.fuse) : std::string()) +
+                 (expectation.op >= 0 ? std::string(" op ") + model_op_name(unsigned(expectation.op)) : "") +
+                 (expectation.count >= 0 ? " count " + std::to_string(expectation.count) : std::string()) +
+                 ", seen " + uop.str());
+    expectation.seen++;
+  }
+
+  void require_seen(Bench& bench) {
+    for (const auto& [pc, expectation] : by_pc_)
+      if (!expectation.seen)
+        bench.fail(expectation.label + " at " + hex(pc) + " never delivered on the correct path");
+  }
+
+ private:
+  std::map<uint64_t, Expectation> by_pc_;
+};
+
+void count_at(Bench& bench, std::map<uint64_t, uint64_t>& counts) {
+  bench.on_uop = [&counts](const ModelUop& uop, const Block&, bool correct) {
+    auto found = counts.find(uop.pc);
+    if (correct && found != counts.end()) found->second++;
+  };
+}
+
+void require_counts(Bench& bench, const std::map<uint64_t, uint64_t>& counts, const char* what) {
+  for (const auto& [pc, count] : counts)
+    if (!count) bench.fail(std::string(what) + " at " + hex(pc) + " never delivered on the correct path");
+}
+
+// TRANSLATED PAGES
+// The page program runs in ASID 1 with translation on. Each virtual page maps
+// to its own physical page, so the two halves of a straddler come from
+// different translations.
+std::shared_ptr<PageTable> translated_pages(Bench& bench) {
+  auto table = std::make_shared<PageTable>();
+  static const std::pair<uint64_t, uint64_t> kMap[] = {{0x10, 0x10}, {0x11, 0x31}, {0x12, 0x22},
+                                                       {0x13, 0x33}, {0x14, 0x24}, {0x15, 0x35},
+                                                       {0x16, 0x36}, {0x17, 0x37}};
+  for (const auto& [vpn, ppn] : kMap) {
+    Translation translation;
+    translation.ppn = ppn;
+    (*table)[vpn] = translation;
+    std::vector<uint8_t> page(tk::kPageBytes);
+    for (uint64_t i = 0; i < tk::kPageBytes; i++) page[i] = bench.program.byte((vpn << 12) + i);
+    bench.memory.write(ppn << 12, page);
+  }
+  bench.translate = [table](const Context& context, uint64_t vpn) {
+    Translation result;
+    if (!context.xlate) {
+      result.ppn = vpn;
+      return result;
+    }
+    auto found = table->find(vpn);
+    if (context.asid != 1 || found == table->end()) {
+      result.fault = kFaultPage;
+      return result;
+    }
+    return found->second;
+  };
+  return table;
+}
+
+Special enter_translated() {
+  Special special;
+  special.set_context = true;
+  special.context.asid = 1;
+  special.context.xlate = true;
+  special.name = "enter ASID 1";
+  return special;
+}
+
+// First entry switches to the translated context, then the walk follows.
+Trace page_trace_start(Bench& bench) {
+  Trace trace;
+  trace.add(bench.program.entry, 2);
+  trace.special[0] = enter_translated();
+  return trace;
+}
+
+// TESTS
+void straddle_window(Bench& bench) {
+  Symbols symbols = load_symbols(bench);
+  bench.use_trace(loop_trace(bench, 8000));
+  bench.options.mispredict = 0.08;
+  bench.options.rename_stall = 0.3;
+  bench.options.l2_latency = 16;
+  std::map<uint64_t, uint64_t> counts;
+  for (const char* name : {"loop_head", "straddler_addi", "straddler_jump", "straddler_overlap",
+                           "overlap_target", "pair_across_window"})
+    counts[symbol(bench, symbols, name)] = 0;
+  count_at(bench, counts);
+  bench.execute("straddle_window");
+  require_counts(bench, counts, "instruction");
+}
+
+void pages_loop(Bench& bench, Trace& trace, size_t count) {
+  walk(trace, bench.program, bench.program.entry + 2, count, coin(bench.options.seed));
+}
+
+void straddle_page(Bench& bench) {
+  Symbols symbols = load_symbols(bench);
+  translated_pages(bench);
+  Trace trace = page_trace_start(bench);
+  pages_loop(bench, trace, 6000);
+  bench.use_trace(trace);
+  bench.options.mispredict = 0.06;
+  bench.options.rename_stall = 0.3;
+  std::map<uint64_t, uint64_t> counts;
+  for (const char* name : {"page_straddler", "straddler_first_page", "pair_across_page",
+                           "compressed_pair_across_page"})
+    counts[symbol(bench, symbols, name)] = 0;
+  count_at(bench, counts);
+  bench.execute("straddle_page");
+  require_counts(bench, counts, "instruction");
+}
+
+void fuse_page_boundary(Bench& bench) {
+  Symbols symbols = load_symbols(bench);
+  translated_pages(bench);
+  Trace trace = page_trace_start(bench);
+  pages_loop(bench, trace, 6000);
+  bench.use_trace(trace);
+  bench.options.mispredict = 0.04;
+  bench.options.rename_stall = 0.3;
+  Symbols labels = {{"expect_nofuse_page_a", symbol(bench, symbols, "pair_across_page")},
+                    {"expect_nofuse_page_b", symbol(bench, symbols, "compressed_pair_across_page")},
+                    {"expect_fuse_li_page_one", symbol(bench, symbols, "pair_on_page_one")}};
+  auto expectations = std::make_shared<Expectations>();
+  expectations->add(bench, labels, [](const std::string&) { return true; });
+  bench.on_uop = [&bench, expectations](const ModelUop& uop, const Block& block, bool correct) {
+    expectations->check(bench, uop, block, correct);
+  };
+  bench.execute("fuse_page_boundary");
+  expectations->require_seen(bench);
+}
+
+void fuse_labels(Bench& bench, const char* name, const std::function<bool(const std::string&)>& keep) {
+  Symbols symbols = load_symbols(bench);
+  bench.use_trace(loop_trace(bench, 8000));
+  bench.options.mispredict = 0.04;
+  bench.options.rename_stall = 0.3;
+  auto expectations = std::make_shared<Expectations>();
+  expectations->add(bench, symbols, keep);
+  bench.on_uop = [&bench, expectations](const ModelUop& uop, const Block& block, bool correct) {
+    expectations->check(bench, uop, block, correct);
+  };
+  bench.execute(name);
+  expectations->require_seen(bench);
+}
+
+void fuse_pairs(Bench& bench) {
+  fuse_labels(bench, "fuse_pairs", [](const std::string& label) {
+    return label.find("window") == std::string::npos;
+  });
+}
+
+void fuse_window_boundary(Bench& bench) {
+  fuse_labels(bench, "fuse_window_boundary", [](const std::string& label) {
+    return label.find("window") != std::string::npos || label == "expect_fuse_li_a";
+  });
+}
+
+void nop_runs(Bench& bench) {
+  Symbols symbols = load_symbols(bench);
+  bench.use_trace(loop_trace(bench, 6000));
+  // Block boundaries must follow the program for the counts to hold, so
+  // nothing is mispredicted here.
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0.3;
+  auto expectations = std::make_shared<Expectations>();
+  expectations->add(bench, symbols, [](const std::string& label) {
+    return label.rfind("expect_count_", 0) == 0 || label.rfind("expect_nop_", 0) == 0;
+  });
+  bench.on_uop = [&bench, expectations](const ModelUop& uop, const Block& block, bool correct) {
+    expectations->check(bench, uop, block, correct);
+  };
+  bench.execute("nop_runs");
+  expectations->require_seen(bench);
+}
+
+void bkpt_pair(Bench& bench) {
+  Symbols symbols = load_symbols(bench);
+  uint64_t first = symbol(bench, symbols, "expect_fuse_li_a");
+  uint64_t second = first + 4;
+  Trace base = loop_trace(bench, 6000);
+  bench.options.mispredict = 0.03;
+  bench.options.rename_stall = 0.3;
+
+  // Every other iteration arms BKPT0 on the second instruction of the pair
+  // at the jump back to the loop, and the breakpoint trap disarms it.
+  auto armed = std::make_shared<bool>(false);
+  Trace trace;
+  trace.initial = base.initial;
+  unsigned iteration = 0;
+  for (size_t i = 0; i < base.size(); i++) {
+    bool next_is_first = i + 1 < base.size() && base.pc[i + 1] == first;
+    if (base.pc[i] == second && i > 0 && base.pc[i - 1] == first && (iteration % 2) == 1) {
+      trace.add(second, base.length[i]);
+      trace.special[trace.size() - 1] = trap(kExcBreakpoint, 0, "breakpoint", [armed](Bench& b) {
+        b.write_register(reg::kBkpt0, 0, [armed](uint64_t, bool) { *armed = false; });
+      });
+    }
+    trace.add(base.pc[i], base.length[i]);
+    if (next_is_first) {
+      iteration++;
+      if (iteration % 2 == 1) {
+        Special arm;
+        arm.name = "arm BKPT0";
+        arm.action = [armed, second](Bench& b) {
+          b.write_register(reg::kBkpt0, second | reg::kBkptEnable,
+                           [armed](uint64_t, bool) { *armed = true; });
+        };
+        trace.special[trace.size() - 1] = arm;
+      }
+    }
+  }
+  bench.use_trace(trace);
+
+  uint64_t alone = 0;
+  bench.on_uop = [&bench, armed, first, &alone](const ModelUop& uop, const Block& block, bool correct) {
+    if (!correct || block.leaves || uop.pc != first || !*armed) return;
+    if (uop.fuse != kFuseNone || uop.op != kOpLui)
+      bench.fail("breakpoint armed on the second instruction, yet the pair at " + hex(first) +
+                 " was delivered as " + uop.str());
+    alone++;
+  };
+  bench.execute("bkpt_pair");
+  if (bench.exceptions_seen[kExcBreakpoint] < 10)
+    bench.fail("only " + std::to_string(bench.exceptions_seen[kExcBreakpoint]) + " breakpoint traps taken");
+  if (alone < 10) bench.fail("the first instruction was seen alone only " + std::to_string(alone) + " times");
+}
+
+void bkpt_write(Bench& bench) {
+  bench.use_trace(loop_trace(bench, 8000));
+  bench.options.mispredict = 0.03;
+  bench.options.rename_stall = 0.2;
+  enum class State { kRun, kHold, kWrite };
+  auto state = std::make_shared<State>(State::kRun);
+  auto since = std::make_shared<uint64_t>(0);
+  auto writes = std::make_shared<unsigned>(0);
+  bench.on_cycle = [&bench, state, since, writes] {
+    uint64_t now = bench.now();
+    switch (*state) {
+      case State::kRun:
+        if (now > *since + 300 && bench.commit() > 100 && !bench.diverged() && !bench.trapped() &&
+            !bench.finished() && bench.commit() + 200 < bench.trace.size()) {
+          bench.rename_hold = true;
+          *since = now;
+          *state = State::kHold;
+        }
+        break;
+      case State::kHold:
+        if (now > *since + 40 && !bench.trapped()) {
+          // Arm a PC the queued blocks hold and the correct path reaches soon.
+          size_t at = bench.commit() + bench.random.range(0, 40);
+          while (bench.trace.special.count(at) || (at > 0 && bench.trace.special.count(at - 1))) at++;
+          uint64_t pc = bench.trace.pc[at];
+          for (size_t i = bench.commit(); i < at; i++)
+            if (bench.trace.pc[i] == pc) {
+              at = i;
+              break;
+            }
+          unsigned slot = unsigned(bench.random.range(0, 3));
+          uint16_t address = uint16_t(reg::kBkpt0 + 8 * slot);
+          bench.insert_entry(at, pc, bench.trace.length[at],
+                             trap(kExcBreakpoint, -1, "breakpoint", [address](Bench& b) {
+                               b.write_register(address, 0);
+                             }));
+          bench.note("arming " + hex(pc) + " in BKPT" + std::to_string(slot));
+          bench.write_register(address, pc | reg::kBkptEnable, [&bench, state, since, writes](uint64_t, bool) {
+            bench.rename_hold = false;
+            (*writes)++;
+            *since = bench.now();
+            *state = State::kRun;
+          });
+          *state = State::kWrite;
+        }
+        break;
+      case State::kWrite:
+        break;
+    }
+  };
+  bench.execute("bkpt_write");
+  if (*writes < 5) bench.fail("only " + std::to_string(*writes) + " breakpoint writes under a stalled rename");
+  if (bench.exceptions_seen[kExcBreakpoint] < 5)
+    bench.fail("only " + std::to_string(bench.exceptions_seen[kExcBreakpoint]) + " breakpoints taken");
+}
+
+void itlb_fault(Bench& bench) {
+  Symbols symbols = load_symbols(bench);
+  auto table = translated_pages(bench);
+  (*table)[0x16].fault = kFaultAccess;
+  table->erase(0x17);
+  uint64_t access_page = symbol(bench, symbols, "access_fault_page");
+  uint64_t fault_page = symbol(bench, symbols, "page_fault_page");
+  uint64_t recover_access = symbol(bench, symbols, "recover_access");
+  uint64_t recover_page = symbol(bench, symbols, "recover_page");
+
+  Trace trace = page_trace_start(bench);
+  uint64_t pc = bench.program.entry + 2;
+  BranchChoice choose = coin(bench.options.seed);
+  while (trace.size() < 6000) {
+    walk(trace, bench.program, pc, 100000, choose, access_page);
+    trace.special[trace.size() - 1] = trap(kExcAccessFault, 0, "access fault");
+    walk(trace, bench.program, recover_access, 100000, choose, fault_page);
+    trace.special[trace.size() - 1] = trap(kExcPageFault, 0, "page fault");
+    pc = recover_page;
+  }
+  walk(trace, bench.program, pc, 20, choose);
+  bench.use_trace(trace);
+  bench.options.mispredict = 0.05;
+  bench.options.rename_stall = 0.3;
+  bench.execute("itlb_fault");
+  if (bench.exceptions_seen[kExcAccessFault] < 3 || bench.exceptions_seen[kExcPageFault] < 3)
+    bench.fail("too few faults taken");
+}
+
+void straddle_fault(Bench& bench) {
+  Symbols symbols = load_symbols(bench);
+  auto table = translated_pages(bench);
+  auto mapped = std::make_shared<PageTable>(*table);
+  table->erase(0x11);
+  table->erase(0x14);
+  uint64_t second_page_straddler = symbol(bench, symbols, "page_straddler");
+  uint64_t first_page_straddler = symbol(bench, symbols, "straddler_first_page");
+
+  // A handler maps the page and retries, and later the pages are unmapped
+  // again for the next round.
+  auto map_page = [table, mapped](uint64_t vpn) {
+    return [table, mapped, vpn](Bench& b) {
+      (*table)[vpn] = (*mapped)[vpn];
+      b.request_sfence(false, 1);
+    };
+  };
+  Trace trace = page_trace_start(bench);
+  uint64_t pc = bench.program.entry + 2;
+  BranchChoice choose = coin(bench.options.seed);
+  while (trace.size() < 6000) {
+    walk(trace, bench.program, pc, 100000, choose, second_page_straddler);
+    trace.special[trace.size() - 1] = trap(kExcPageFault, 1, "fault on the second page", map_page(0x11));
+    walk(trace, bench.program, second_page_straddler, 100000, choose, first_page_straddler);
+    trace.special[trace.size() - 1] = trap(kExcPageFault, 0, "fault on the first page", map_page(0x14));
+    pc = walk(trace, bench.program, first_page_straddler, 300, choose);
+    Special unmap;
+    unmap.name = "unmap";
+    unmap.action = [table](Bench& b) {
+      table->erase(0x11);
+      table->erase(0x14);
+      b.request_sfence(true, 0);
+    };
+    trace.special[trace.size() - 1] = unmap;
+  }
+  walk(trace, bench.program, pc, 20, choose);
+  bench.use_trace(trace);
+  bench.options.mispredict = 0.04;
+  bench.options.rename_stall = 0.3;
+  bench.execute("straddle_fault");
+  if (bench.exceptions_seen[kExcPageFault] < 6) bench.fail("too few straddler faults taken");
+}
+
+void fill_error(Bench& bench) {
+  Trace trace = loop_trace(bench, 6000);
+  bench.use_trace(trace);
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0.2;
+  bench.stop_after_special = true;
+
+  // The first block of each line takes the error. Line 0x403 is first
+  // reached through a straddler, so its fault carries exc_high.
+  struct Target {
+    uint64_t line;
+    unsigned beat;
+    size_t index = 0;
+    bool carry = false;
+    bool armed = false;
+  };
+  auto targets = std::make_shared<std::vector<Target>>(std::vector<Target>{{0x402, 1}, {0x403, 0}});
+  std::vector<Block> blocks = bench.plan(400);
+  for (Target& target : *targets) {
+    bool found = false;
+    for (const Block& block : blocks)
+      if (block.line == target.line) {
+        target.index = block.cbegin;
+        target.carry = bench.trace.pc[block.cbegin] < block.start_pc;
+        found = true;
+        break;
+      }
+    if (!found) bench.fail("line " + hex(target.line) + " is not on the correct path");
+  }
+  std::sort(targets->begin(), targets->end(), [](const Target& a, const Target& b) { return a.index > b.index; });
+  for (Target& target : *targets)
+    insert_trap(bench.trace, target.index, trap(kExcAccessFault, target.carry, "fill error"));
+  std::sort(targets->begin(), targets->end(), [](const Target& a, const Target& b) { return a.index < b.index; });
+  for (size_t i = 0; i < targets->size(); i++) (*targets)[i].index += i;
+
+  bench.on_block = [&bench, targets](Block& block) {
+    for (Target& target : *targets)
+      if (!target.armed && block.correct && block.cbegin == target.index) {
+        block.fill_error = true;
+        bench.arm_fill_error(target.line, target.beat);
+        target.armed = true;
+      }
+  };
+  bench.execute("fill_error");
+  for (const Target& target : *targets) {
+    if (!target.armed) bench.fail("fill error on line " + hex(target.line) + " never armed");
+    if (bench.l2_requests(target.line) < 2)
+      bench.fail("line " + hex(target.line) + " was not requested again after its fill error");
+  }
+  if (bench.exceptions_seen[kExcAccessFault] != 2)
+    bench.fail(std::to_string(bench.exceptions_seen[kExcAccessFault]) + " access faults, expected 2");
+}
+
+bool is_tag_array(const std::string& name) { return name.find(".u_tag.") != std::string::npos; }
+bool is_data_array(const std::string& name) { return name.find(".u_data.") != std::string::npos; }
+
+int way_of(const std::string& name) {
+  size_t at = name.find("g_way[");
+  return at == std::string::npos ? -1 : std::atoi(name.c_str() + at + 6);
+}
+
+// Bits 0 to 29 hold the tag in every layout of a 32-bit tag row, so an upset
+// there is always seen by the parity check.
+constexpr int kTagBits = 30;
+
+void parity(Bench& bench, bool data) {
+  bench.use_trace(loop_trace(bench, 8000));
+  bench.options.mispredict = 0.03;
+  bench.options.rename_stall = 0.2;
+  struct Upset {
+    std::string name;
+    int row;
+    int way;
+  };
+  auto upsets = std::make_shared<std::vector<Upset>>();
+  auto cycle = std::make_shared<uint64_t>(0);
+  auto armed_after = std::make_shared<uint64_t>(3000);
+  bench.upset_hook = [&bench, data, upsets, cycle, armed_after](const char* name, int row, int width) {
+    std::string text = name;
+    if (bench.now() < *armed_after || !(data ? is_data_array(text) : is_tag_array(text))) return -1;
+    if (*cycle == 0) *cycle = bench.now();
+    if (bench.now() != *cycle) return -1;
+    upsets->push_back({text, row, way_of(text)});
+    return int(bench.random.range(0, uint64_t((data ? width : kTagBits) - 1)));
+  };
+  const char* name = data ? "parity_data" : "parity_tag";
+  bench.execute(name);
+  if (upsets->empty()) bench.fail(std::string("no read of a ") + (data ? "data" : "tag") + " array to upset");
+  bool error = false;
+  uint64_t count = bench.read_register_now(reg::kParityErrors, &error);
+  uint64_t info = bench.read_register_now(reg::kErrinfo, &error);
+  if (count == 0) bench.fail("CNT_PARITY_ERRORS reads 0 after an upset in " + upsets->front().name);
+  if (!(info & 1)) bench.fail("ERRINFO not valid after a parity error");
+  if (bool((info >> 1) & 1) != data)
+    bench.fail(std::string("ERRINFO names the ") + ((info >> 1) & 1 ? "data" : "tag") + " array, the upset was in the " +
+               (data ? "data" : "tag") + " array");
+  uint64_t line = (info >> 6) & ((uint64_t(1) << 38) - 1);
+  unsigned way = unsigned((info >> 2) & 3);
+  bool matches = false;
+  for (const Upset& upset : *upsets)
+    if (upset.way == int(way) && (data || uint64_t(upset.row) == (line & 255))) matches = true;
+  if (!matches)
+    bench.fail("ERRINFO way " + std::to_string(way) + " line " + hex(line) + " matches no upset (first in " +
+               upsets->front().name + " row " + std::to_string(upsets->front().row) + ")");
+  if (bench.l2_requests(line) < 2) bench.fail("line " + hex(line) + " was not fetched again after its parity error");
+  std::printf("parity: %zu upsets in %s row %d, ERRINFO line %s way %u, %" PRIu64 " errors counted\n",
+              upsets->size(), upsets->front().name.c_str(), upsets->front().row, hex(line).c_str(),
+              unsigned((info >> 2) & 3), count);
+}
+
+void parity_tag(Bench& bench) { parity(bench, false); }
+void parity_data(Bench& bench) { parity(bench, true); }
+
+void snoop_miss(Bench& bench) {
+  bench.use_trace(loop_trace(bench, 6000));
+  bench.options.mispredict = 0.03;
+  bench.options.rename_stall = 0.2;
+  bench.options.l2_latency = 30;
+  std::set<uint64_t> loop = trace_lines(bench);
+  auto snooped = std::make_shared<std::set<uint64_t>>();
+  auto outstanding = std::make_shared<std::set<uint64_t>>();
+  bench.on_cycle = [&bench, loop, snooped, outstanding] {
+    if (bench.snoop_busy() || snooped->size() >= 6) return;
+    for (const Bench::FillView& fill : bench.l2_outstanding()) {
+      if (fill.beats || snooped->count(fill.line) || !loop.count(fill.line)) continue;
+      uint64_t line = fill.line;
+      snooped->insert(line);
+      bench.send_snoop(line, [&bench, line, outstanding] {
+        mutate_line(bench, line);
+        for (const Bench::FillView& open : bench.l2_outstanding())
+          if (open.line == line) outstanding->insert(line);
+      });
+      break;
+    }
+  };
+  bench.execute("snoop_miss");
+  if (outstanding->size() < 3)
+    bench.fail("only " + std::to_string(outstanding->size()) + " snoops met their outstanding miss");
+  for (uint64_t line : *outstanding)
+    if (bench.l2_requests(line) < 2)
+      bench.fail("line " + hex(line) + " was snooped during its miss and never requested again");
+}
+
+// Stalls rename until the queues are full, then snoops the line of a queued
+// block and checks for the resync before the ack.
+void queued_snoops(Bench& bench, const char* name, bool tag_upset) {
+  bench.use_trace(loop_trace(bench, 8000));
+  bench.options.mispredict = 0.02;
+  bench.options.rename_stall = 0.1;
+  enum class State { kRun, kHold, kSnoop };
+  auto state = std::make_shared<State>(State::kRun);
+  auto since = std::make_shared<uint64_t>(0);
+  auto accepted = std::make_shared<uint64_t>(0);
+  auto rounds = std::make_shared<unsigned>(0);
+  auto resynced = std::make_shared<unsigned>(0);
+  auto snoop_set = std::make_shared<int>(-1);
+  auto restore = std::make_shared<std::map<std::string, int>>();
+
+  if (tag_upset) {
+    // The snoop's tag read sees one flipped bit in every way of the set, and
+    // the next read of the row flips it back, so only the snoop sees it.
+    auto flip_cycle = std::make_shared<uint64_t>(0);
+    bench.upset_hook = [&bench, snoop_set, restore, accepted, flip_cycle](const char* name_in, int row, int) {
+      std::string text = name_in;
+      if (!is_tag_array(text)) return -1;
+      std::string key = text + "#" + std::to_string(row);
+      auto pending = restore->find(key);
+      if (pending != restore->end() && bench.now() != *flip_cycle) {
+        int bit = pending->second;
+        restore->erase(pending);
+        return bit;
+      }
+      if (*snoop_set != row || bench.now() < *accepted) return -1;
+      if (*flip_cycle == 0 || *flip_cycle < *accepted) *flip_cycle = bench.now();
+      if (bench.now() != *flip_cycle) return -1;
+      (*restore)[key] = 0;
+      return 0;
+    };
+  }
+
+  bench.on_cycle = [&bench, state, since, accepted, rounds, resynced, snoop_set, tag_upset] {
+    uint64_t now = bench.now();
+    if (*state == State::kRun) {
+      if (*rounds < 8 && now > *since + 600 && bench.commit() > 200 && !bench.diverged() &&
+          !bench.trapped() && !bench.finished() && !bench.snoop_busy()) {
+        bench.rename_hold = true;
+        *since = now;
+        *state = State::kHold;
+      }
+    } else if (*state == State::kHold && now > *since + 60) {
+      const auto& live = bench.live();
+      if (live.empty()) {
+        bench.rename_hold = false;
+        *state = State::kRun;
+        return;
+      }
+      const Block& block = live[live.size() - 1 - bench.random.range(0, std::min<size_t>(live.size() - 1, 4))];
+      uint64_t line = block.line;
+      *state = State::kSnoop;
+      bench.send_snoop(
+          line,
+          [&bench, line, accepted, snoop_set, tag_upset] {
+            *accepted = bench.now();
+            if (tag_upset) *snoop_set = int(line & 255);
+            mutate_line(bench, line);
+          },
+          [&bench, accepted, rounds, resynced, state, since, snoop_set] {
+            *snoop_set = -1;
+            if (bench.last_resync_cycle() >= *accepted && bench.last_resync_cycle() <= bench.now()) (*resynced)++;
+            else bench.fail("snoop of a line the FTQ holds was acked without a resync");
+            (*rounds)++;
+            bench.rename_hold = false;
+            *since = bench.now();
+            *state = State::kRun;
+          });
+    }
+  };
+  bench.execute(name);
+  if (*rounds < 5) bench.fail("only " + std::to_string(*rounds) + " snoops of queued blocks");
+}
+
+void snoop_queued(Bench& bench) { queued_snoops(bench, "snoop_queued", false); }
+void snoop_tag_parity(Bench& bench) { queued_snoops(bench, "snoop_tag_parity", true); }
+
+void fence_i(Bench& bench) {
+  bench.use_trace(loop_trace(bench, 8000));
+  bench.options.mispredict = 0.03;
+  bench.options.rename_stall = 0.2;
+  bench.options.l2_latency = 24;
+  std::set<uint64_t> loop = trace_lines(bench);
+  auto rounds = std::make_shared<unsigned>(0);
+  auto busy = std::make_shared<bool>(false);
+  auto since = std::make_shared<uint64_t>(0);
+  bench.on_cycle = [&bench, loop, rounds, busy, since] {
+    if (*busy || *rounds >= 6 || bench.now() < *since + 700 || bench.trapped() || bench.finished() ||
+        bench.commit() < 100)
+      return;
+    // Even rounds wait for a miss in flight, which the fence.i poisons.
+    if (*rounds % 2 == 0 && bench.l2_outstanding().empty()) return;
+    *busy = true;
+    bench.rename_hold = true;
+    for (uint64_t line : loop) mutate_line(bench, line);
+    if (*rounds % 3 == 1 && !bench.snoop_busy()) bench.send_snoop(*loop.begin());
+    if (*rounds % 3 == 2) bench.redirect_now();
+    bench.note("fence.i round " + std::to_string(*rounds));
+    bench.request_fence_i([&bench, rounds, busy, since] {
+      bench.redirect_now();
+      bench.rename_hold = false;
+      (*rounds)++;
+      *busy = false;
+      *since = bench.now();
+    });
+  };
+  bench.execute("fence_i");
+  if (*rounds < 5) bench.fail("only " + std::to_string(*rounds) + " fence.i rounds");
+}
+
+void redirect_stages(Bench& bench) {
+  bench.use_trace(loop_trace(bench, 12000));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0.25;
+  bench.options.l2_latency = 20;
+  auto offset = std::make_shared<unsigned>(0);
+  auto armed_at = std::make_shared<uint64_t>(0);
+  auto blocks = std::make_shared<uint64_t>(0);
+  auto quiet_until = std::make_shared<uint64_t>(0);
+  auto done = std::make_shared<unsigned>(0);
+  auto lines = std::make_shared<std::set<uint64_t>>();
+  bench.on_cycle = [&bench, offset, armed_at, blocks, quiet_until, done, lines] {
+    uint64_t now = bench.now();
+    if (*armed_at == 0) {
+      if (now >= *quiet_until && bench.blocks_taken() != *blocks && !bench.diverged() && !bench.trapped())
+        *armed_at = now;  // a block entered in the cycle before
+      *blocks = bench.blocks_taken();
+      return;
+    }
+    if (now < *armed_at + *offset) return;
+    for (const Bench::FillView& fill : bench.l2_outstanding()) lines->insert(fill.line);
+    bench.redirect_now();
+    bench.note("redirect at offset " + std::to_string(*offset));
+    *offset = (*offset + 1) % 48;
+    *armed_at = 0;
+    *quiet_until = now + bench.random.range(0, 30);
+    *blocks = bench.blocks_taken();
+    (*done)++;
+  };
+  bench.execute("redirect_stages");
+  if (*done < 96) bench.fail("only " + std::to_string(*done) + " redirects placed");
+  // With nothing invalidated, a fill that was outstanding at a redirect
+  // still installs, so its line is never requested again.
+  for (uint64_t line : *lines)
+    if (bench.l2_requests(line) > 1)
+      bench.fail("line " + hex(line) + " requested " + std::to_string(bench.l2_requests(line)) +
+                 " times, its fill was outstanding at a redirect and should have installed");
+}
+
+void reset_traffic(Bench& bench) {
+  bench.use_trace(loop_trace(bench, 8000));
+  bench.options.mispredict = 0.05;
+  bench.options.rename_stall = 0.2;
+  bench.options.l2_latency = 30;
+  std::set<uint64_t> loop = trace_lines(bench);
+  bench.begin("reset_traffic");
+  unsigned resets = 0;
+  uint64_t next = 800;
+  while (!bench.done()) {
+    bench.cycle();
+    if (resets >= 3 || bench.now() < next || bench.trapped() || bench.finished()) continue;
+
+    // A fill must be outstanding and a snoop taken but not acked.
+    if (bench.l2_outstanding().empty()) continue;
+    if (!bench.snoop_busy()) {
+      bench.ack_ready = 0;
+      bench.send_snoop(*std::next(loop.begin(), long(bench.random.range(0, loop.size() - 1))));
+      continue;
+    }
+    if (!bench.snoop_open()) continue;
+    bench.note("reset with a fill outstanding and a snoop open");
+    bench.ack_ready = 0.7;
+    bench.reset(4, [&bench, &loop] {
+      // Every port sees an access in the first cycle after reset.
+      bench.resume();
+      bench.send_snoop(*loop.begin());
+      bench.request_fence_i([&bench] { bench.redirect_now(); });
+      bench.request_sfence(true, 0);
+      bench.read_register(reg::kCtrl, [&bench](uint64_t value, bool error) {
+        if (error || value != 0x7) bench.fail("CTRL reads " + hex(value) + " after reset, expected 7");
+      });
+    });
+    uint64_t blocks = bench.blocks_taken();
+    bench.cycle();
+    if (!bench.snoop_open()) bench.fail("snoop not taken in the first cycle after reset");
+    if (!bench.fence_open()) bench.fail("fence.i not taken in the first cycle after reset");
+    if (!bench.sfence_open()) bench.fail("sfence.vma not taken in the first cycle after reset");
+    if (!bench.register_open()) bench.fail("register access not taken in the first cycle after reset");
+    if (bench.blocks_taken() != blocks + 2) bench.fail("predictor blocks not taken in the first cycle after reset");
+    resets++;
+    next = bench.now() + 1500;
+  }
+  if (resets < 3) bench.fail("only " + std::to_string(resets) + " resets under traffic");
+}
+
+void empty_block(Bench& bench) {
+  Symbols symbols = load_symbols(bench);
+  bench.use_trace(loop_trace(bench, 8000));
+  bench.options.mispredict = 0.05;
+  bench.options.rename_stall = 0.2;
+  auto empty = std::make_shared<uint64_t>(0);
+  bench.on_block = [empty](Block& block) {
+    if ((block.start_pc & 31) == 30 && block.end_hw == 15 && !block.taken) (*empty)++;
+  };
+  // Rename also redirects onto straddlers at random.
+  bench.on_cycle = [&bench] {
+    size_t at = bench.commit();
+    if (at < bench.trace.size() && (bench.trace.pc[at] & 31) == 30 && bench.trace.length[at] == 4 &&
+        bench.random.chance(0.05))
+      bench.redirect_now();
+  };
+  std::map<uint64_t, uint64_t> counts = {{symbol(bench, symbols, "loop_head"), 0},
+                                         {symbol(bench, symbols, "overlap_target"), 0},
+                                         {symbol(bench, symbols, "straddler_overlap"), 0}};
+  count_at(bench, counts);
+  bench.execute("empty_block");
+  require_counts(bench, counts, "instruction");
+  if (*empty < 50) bench.fail("only " + std::to_string(*empty) + " blocks [15..15]");
+}
+
+void partial_taken(Bench& bench) {
+  bench.use_trace(loop_trace(bench, 8000));
+  bench.options.mispredict = 0.25;
+  bench.options.rename_stall = 0.2;
+  bench.mispredict_partial = 100;
+  bench.on_uop = [&bench](const ModelUop& uop, const Block&, bool) {
+    if (uop.exc == kExcPartial && (uop.length != 4 || uop.op != kOpNone || uop.fuse))
+      bench.fail("partial micro-op " + uop.str() + " is not a marker of length 4");
+  };
+  bench.execute("partial_taken");
+  if (bench.partial_seen < 20) bench.fail("only " + std::to_string(bench.partial_seen) + " partial markers delivered");
+}
+
+void context_switch(Bench& bench) {
+  Symbols symbols = load_symbols(bench);
+  const uint64_t kVpn = 0x20;
+  uint64_t code[3] = {symbol(bench, symbols, "code_a") >> 12, symbol(bench, symbols, "code_b") >> 12,
+                      symbol(bench, symbols, "code_c") >> 12};
+  struct Mapping {
+    uint64_t asid5 = 0, asid7 = 0;
+  };
+  auto mapping = std::make_shared<Mapping>();
+  mapping->asid5 = code[0];
+  mapping->asid7 = code[1];
+  bench.translate = [mapping, kVpn](const Context& context, uint64_t vpn) {
+    Translation result;
+    if (!context.xlate) {
+      result.ppn = vpn;
+      return result;
+    }
+    if (vpn == kVpn && context.asid == 5) result.ppn = mapping->asid5;
+    else if (vpn == kVpn && context.asid == 7) result.ppn = mapping->asid7;
+    else result.fault = kFaultPage;
+    return result;
+  };
+
+  auto view = [&bench, kVpn](uint64_t ppn) {
+    tk::Program program;
+    std::vector<uint8_t> page(tk::kPageBytes);
+    for (uint64_t i = 0; i < tk::kPageBytes; i++) page[i] = bench.memory.byte((ppn << 12) + i);
+    program.write(kVpn << 12, page);
+    return program;
+  };
+  auto switch_to = [](uint16_t asid, bool xlate, const char* name) {
+    Special special;
+    special.set_context = true;
+    special.context.asid = asid;
+    special.context.xlate = xlate;
+    special.name = name;
+    return special;
+  };
+
+  Trace trace;
+  BranchChoice choose = coin(bench.options.seed);
+  for (unsigned round = 0; round < 3; round++) {
+    walk(trace, bench.program, bench.program.entry, 40, choose);
+    trace.special[trace.size() - 1] = switch_to(5, true, "to ASID 5");
+    walk(trace, view(code[0]), kVpn << 12, 300, choose);
+    trace.special[trace.size() - 1] = switch_to(7, true, "to ASID 7");
+    walk(trace, view(code[1]), kVpn << 12, 300, choose);
+    trace.special[trace.size() - 1] = switch_to(5, true, "back to ASID 5");
+    walk(trace, view(code[0]), kVpn << 12, 300, choose);
+    // Same context, new page table: only the sfence.vma drops the reused
+    // translation.
+    Special remap = switch_to(5, true, "remap in ASID 5");
+    uint64_t next = round % 2 == 0 ? code[2] : code[0];
+    remap.action = [mapping, next](Bench& b) {
+      mapping->asid5 = next;
+      b.request_sfence(false, 5);
+    };
+    trace.special[trace.size() - 1] = remap;
+    walk(trace, view(next), kVpn << 12, 300, choose);
+    Special back = switch_to(0, false, "to bare mode");
+    uint64_t restore = code[0];
+    back.action = [mapping, restore](Bench& b) {
+      mapping->asid5 = restore;
+      b.request_sfence(true, 0);
+    };
+    trace.special[trace.size() - 1] = back;
+  }
+  walk(trace, bench.program, bench.program.entry, 40, choose);
+  bench.use_trace(trace);
+  bench.options.mispredict = 0.05;
+  bench.options.rename_stall = 0.2;
+  bench.execute("context_switch");
+}
+
+void reg_access(Bench& bench) {
+  bench.use_trace(loop_trace(bench, 4000));
+  bench.options.mispredict = 0.05;
+  bench.options.rename_stall = 0.2;
+  bench.predictor_hold = true;
+  bench.begin("reg_access");
+
+  struct Register {
+    uint16_t address;
+    const char* name;
+    uint64_t reset;
+    uint64_t mask;  // writable bits, 0 for read-only
+  };
+  const uint64_t bkpt_mask = reg::kBkptEnable | reg::kBkptAddressMask;
+  const Register registers[] = {
+      {reg::kCtrl, "CTRL", 0x7, 0xf},
+      {reg::kPower, "POWER", 0x110, 0x3ff},
+      {reg::kFilter, "FILTER", 0x1000, 0xffff},
+      {reg::kWdog, "WDOG", 0x00400400, 0xffffffff},
+      {reg::kBkpt0, "BKPT0", 0, bkpt_mask},
+      {reg::kBkpt0 + 8, "BKPT1", 0, bkpt_mask},
+      {reg::kBkpt0 + 16, "BKPT2", 0, bkpt_mask},
+      {reg::kBkpt0 + 24, "BKPT3", 0, bkpt_mask},
+      {reg::kStatus, "STATUS", ~uint64_t(0), 0},
+      {reg::kErrinfo, "ERRINFO", 0, 0},
+  };
+  auto read = [&bench](uint16_t address, const char* name, bool expect_error) {
+    bool error = false;
+    uint64_t value = bench.read_register_now(address, &error);
+    if (error != expect_error)
+      bench.fail(std::string("read of ") + name + " at " + hex(address) + (error ? " gave an error" : " gave no error"));
+    return value;
+  };
+  auto write = [&bench](uint16_t address, uint64_t data, const char* name, bool expect_error) {
+    bool error = bench.write_register_now(address, data);
+    if (error != expect_error)
+      bench.fail(std::string("write of ") + name + " at " + hex(address) + (error ? " gave an error" : " gave no error"));
+  };
+
+  // reset values and read-only registers
+  for (const Register& r : registers) {
+    uint64_t value = read(r.address, r.name, false);
+    if (r.reset != ~uint64_t(0) && value != r.reset)
+      bench.fail(std::string(r.name) + " reads " + hex(value) + " after reset, expected " + hex(r.reset));
+    if (r.address == reg::kStatus && (value & ~uint64_t(7)))
+      bench.fail("STATUS reserved bits read " + hex(value));
+  }
+  for (uint16_t address = reg::kUopsUoc; address <= reg::kCycles; address += 8) {
+    uint64_t value = read(address, "counter", false);
+    if (address != reg::kCycles && value != 0)
+      bench.fail("counter at " + hex(address) + " reads " + hex(value) + " before any traffic");
+  }
+  uint64_t first = read(reg::kCycles, "CNT_CYCLES", false);
+  uint64_t second = read(reg::kCycles, "CNT_CYCLES", false);
+  if (second <= first) bench.fail("CNT_CYCLES does not count: " + hex(first) + " then " + hex(second));
+
+  // writable fields, reserved bits and restore
+  for (const Register& r : registers) {
+    if (!r.mask) {
+      uint64_t before = read(r.address, r.name, false);
+      write(r.address, ~uint64_t(0), r.name, true);
+      uint64_t after = read(r.address, r.name, false);
+      if (before != after) bench.fail(std::string("write to read-only ") + r.name + " changed it");
+      continue;
+    }
+    write(r.address, ~uint64_t(0), r.name, false);
+    uint64_t value = read(r.address, r.name, false);
+    if (value != r.mask)
+      bench.fail(std::string(r.name) + " reads " + hex(value) + " after writing all ones, expected " + hex(r.mask));
+    uint64_t pattern = 0x5a5a5a5a5a5a5a5aull & r.mask;
+    write(r.address, pattern, r.name, false);
+    value = read(r.address, r.name, false);
+    if (value != pattern) bench.fail(std::string(r.name) + " reads " + hex(value) + ", wrote " + hex(pattern));
+    write(r.address, r.reset, r.name, false);
+  }
+  for (uint16_t address = reg::kUopsUoc; address <= reg::kCycles; address += 8) {
+    uint64_t before = read(address, "counter", false);
+    write(address, 0x1234, "counter", true);
+    uint64_t after = read(address, "counter", false);
+    if (address != reg::kCycles && after != before)
+      bench.fail("write to read-only counter at " + hex(address) + " changed it from " + hex(before) +
+                 " to " + hex(after));
+  }
+
+  // misaligned and unmapped addresses
+  for (uint16_t address : {0x001, 0x004, 0x00c, 0x023, 0x041, 0x0ec}) {
+    read(uint16_t(address), "misaligned", true);
+    write(uint16_t(address), ~uint64_t(0), "misaligned", true);
+  }
+  for (uint16_t address : {0x050, 0x058, 0x060, 0x078, 0x0f0, 0x0f8, 0x100, 0x800, 0xff8}) {
+    read(uint16_t(address), "unmapped", true);
+    write(uint16_t(address), ~uint64_t(0), "unmapped", true);
+  }
+  for (const Register& r : registers)
+    if (r.mask && read(r.address, r.name, false) != r.reset)
+      bench.fail(std::string(r.name) + " changed by a failed access");
+
+  // traffic, then the counters are compared with the testbench's counts
+  bench.predictor_hold = false;
+  while (!bench.done()) bench.cycle();
+}
+
+void random_init(Bench& bench) {
+  bench.add_shadow(bench.options.seed * 2654435761u + 1);
+  bench.use_trace(loop_trace(bench, 3000));
+  bench.options.mispredict = 0.05;
+  bench.options.rename_stall = 0.2;
+  bench.execute("random_init");
+}
+
+struct Test {
+  const char* name;
+  void (*body)(Bench&);
+};
+
+const Test kTests[] = {
+    {"straddle_window", straddle_window},
+    {"straddle_page", straddle_page},
+    {"fuse_window_boundary", fuse_window_boundary},
+    {"fuse_page_boundary", fuse_page_boundary},
+    {"fuse_pairs", fuse_pairs},
+    {"nop_runs", nop_runs},
+    {"bkpt_pair", bkpt_pair},
+    {"bkpt_write", bkpt_write},
+    {"itlb_fault", itlb_fault},
+    {"straddle_fault", straddle_fault},
+    {"fill_error", fill_error},
+    {"parity_tag", parity_tag},
+    {"parity_data", parity_data},
+    {"snoop_miss", snoop_miss},
+    {"snoop_queued", snoop_queued},
+    {"snoop_tag_parity", snoop_tag_parity},
+    {"fence_i", fence_i},
+    {"redirect_stages", redirect_stages},
+    {"reset_traffic", reset_traffic},
+    {"empty_block", empty_block},
+    {"partial_taken", partial_taken},
+    {"context_switch", context_switch},
+    {"reg_access", reg_access},
+    {"random_init", random_init},
+};
+
+}  // namespace
+
+std::vector<std::string> directed_tests() {
+  std::vector<std::string> names;
+  for (const Test& test : kTests) names.push_back(test.name);
+  return names;
+}
+
+int run_directed(const Options& options, int argc, char** argv) {
+  const Test* test = nullptr;
+  for (const Test& each : kTests)
+    if (options.test == each.name) test = &each;
+  if (!test) {
+    std::printf("FAIL %s: no such test\n", options.test.c_str());
+    return 1;
+  }
+  if (options.elf.empty()) {
+    std::printf("FAIL %s: the test needs its program (--elf)\n", options.test.c_str());
+    return 1;
+  }
+  Bench bench(options, argc, argv);
+  bench.load_elf_only(options.elf);
+  test->body(bench);
+  if (!bench.done()) bench.fail("test ended before its trace");
+  bench.summary();
+  return 0;
+}
+
+}  // namespace harness

@@ -1,0 +1,476 @@
+#include <algorithm>
+
+#include "bench.h"
+
+namespace harness {
+
+namespace {
+
+constexpr uint64_t kVaMask = (uint64_t(1) << 39) - 1;
+
+struct Span {
+  size_t index;
+  int first;  // halfword in the window, -1 for the carried straddler
+  int last;
+};
+
+}  // namespace
+
+// PREDICTOR
+void Bench::restart_correct(size_t commit) {
+  offered_.clear();
+  if (commit >= trace.size()) {
+    mode_ = Mode::kIdle;
+    return;
+  }
+  mode_ = Mode::kCorrect;
+  predict_commit_ = commit;
+  predict_start_ = trace.pc[commit];
+  predict_context_ = context_now_;
+}
+
+void Bench::restart_wrong(uint64_t pc) {
+  offered_.clear();
+  mode_ = Mode::kWrong;
+  wrong_pc_ = pc & kVaMask & ~uint64_t(1);
+  predict_context_ = context_now_;
+}
+
+void Bench::fill_predictor() {
+  while (offered_.size() < 2 && mode_ != Mode::kIdle) offered_.push_back(next_block());
+}
+
+uint64_t Bench::wrong_target(uint64_t near, uint64_t avoid_a, uint64_t avoid_b) {
+  for (int attempt = 0; attempt < 64; attempt++) {
+    uint64_t target;
+    if (random.chance(0.6)) {
+      uint64_t low = near > exec_low_ + 1024 ? near - 1024 : exec_low_;
+      uint64_t high = std::min(near + 1024, exec_high_ - 2);
+      if (high < low) high = low;
+      target = random.range(low, high);
+    } else {
+      target = random.range(exec_low_, exec_high_ - 2);
+    }
+    target &= ~uint64_t(1);
+    if (target != avoid_a && target != avoid_b) return target;
+  }
+  return (avoid_a + 64) & ~uint64_t(1);
+}
+
+// Walks the trace from commit and start. Returns the block the correct path
+// takes and leaves commit and start at the next one.
+Block Bench::correct_block(size_t& commit, uint64_t& start, bool plant) {
+  Block block;
+  uint64_t window = start >> 5;
+  uint64_t base = window << 5;
+  block.start_pc = start;
+  block.correct = true;
+  block.cbegin = commit;
+  block.context = predict_context_;
+  block.kind = "correct";
+
+  std::vector<Span> spans;
+  size_t i = commit;
+  while (true) {
+    if (i >= trace.size()) fail("predictor walked past the end of the trace");
+    uint64_t pc = trace.pc[i];
+    unsigned length = trace.length[i];
+    int first = int(int64_t(pc - base) >> 1);
+    int last = first + int(length / 2) - 1;
+    if (first < -1 || first > 15 || (first == -1 && length != 4) || (first < int((start >> 1) & 15) && first != -1))
+      fail("trace entry " + std::to_string(i) + " at " + hex(pc) + " does not follow the block at " +
+           hex(start));
+    if (first == 15 && length == 4) {
+      // straddler: left for the next block
+      block.end_hw = 15;
+      block.taken = false;
+      block.cend = i;
+      start = base + 32;
+      commit = i;
+      break;
+    }
+    spans.push_back({i, first, last});
+    bool special = trace.special.count(i) != 0;
+    bool final = i + 1 == trace.size();
+    uint64_t sequential = pc + length;
+    if (final) {
+      block.end_hw = unsigned(last);
+      block.taken = true;
+      block.next_pc = pc;
+      block.cend = i + 1;
+      block.kind = "final";
+      commit = i + 1;
+      start = pc;
+      return block;
+    }
+    if (special) {
+      // The predictor knows nothing of the trap or redirect and runs on.
+      block.end_hw = 15;
+      block.taken = false;
+      block.cend = i + 1;
+      block.leaves = true;
+      block.kind = "special";
+      commit = i + 1;
+      start = base + 32;
+      return block;
+    }
+    if (trace.pc[i + 1] != sequential) {
+      block.end_hw = unsigned(last);
+      block.taken = true;
+      block.next_pc = trace.pc[i + 1];
+      block.cend = i + 1;
+      commit = i + 1;
+      start = trace.pc[i + 1];
+      break;
+    }
+    if ((sequential >> 5) != window) {
+      block.end_hw = 15;
+      block.taken = false;
+      block.cend = i + 1;
+      commit = i + 1;
+      start = sequential;
+      break;
+    }
+    i++;
+  }
+
+  // PLANTED MISPREDICTIONS
+  if (!plant || options.mispredict <= 0 || !random.chance(options.mispredict)) return block;
+  int low = int((block.start_pc >> 1) & 15);
+  int high = block.taken ? int(block.end_hw) - 1 : 15;
+  std::vector<int> partial_points;
+  for (const Span& span : spans)
+    if (span.last > span.first && span.first >= low && span.first <= high) partial_points.push_back(span.first);
+  if (!block.taken && block.cend < trace.size() && trace.length[block.cend] == 4 &&
+      trace.pc[block.cend] == base + 30 && high == 15)
+    partial_points.push_back(15);
+
+  std::vector<char> kinds;
+  if (block.taken) {
+    kinds.push_back('A');
+    kinds.push_back('C');
+  }
+  if (high >= low) kinds.push_back('B');
+  if (kinds.empty()) return block;
+  char kind = kinds[random.range(0, kinds.size() - 1)];
+  if (mispredict_partial && !partial_points.empty() && random.range(0, 99) < mispredict_partial)
+    kind = 'P';
+
+  block.leaves = true;
+  if (kind == 'A') {
+    block.kind = "taken predicted not taken";
+    block.taken = false;
+    block.end_hw = 15;
+  } else if (kind == 'C') {
+    block.kind = "wrong target";
+    block.next_pc = wrong_target(block.next_pc, block.next_pc, block.next_pc);
+  } else {
+    int h = kind == 'P' ? partial_points[random.range(0, partial_points.size() - 1)]
+                        : int(random.range(uint64_t(low), uint64_t(high)));
+    block.kind = kind == 'P' ? "taken inside an instruction" : "early taken";
+    size_t cend = block.cend;
+    for (const Span& span : spans) {
+      if (span.last > h) {
+        cend = span.index;
+        break;
+      }
+    }
+    block.cend = cend;
+    block.end_hw = unsigned(h);
+    block.taken = true;
+    uint64_t after = base + 2 * uint64_t(h + 1);
+    uint64_t correct = cend < trace.size() ? trace.pc[cend] : after;
+    block.next_pc = wrong_target(after, after, correct);
+  }
+  return block;
+}
+
+Block Bench::next_block() {
+  if (mode_ == Mode::kCorrect) {
+    size_t commit = predict_commit_;
+    uint64_t start = predict_start_;
+    Block block = correct_block(commit, start, true);
+    if (block.leaves && stop_after_special && block.kind == std::string("special")) {
+      mode_ = Mode::kIdle;
+    } else if (block.leaves) {
+      mode_ = Mode::kWrong;
+      wrong_pc_ = block.taken ? block.next_pc : ((block.start_pc >> 5) + 1) << 5;
+    } else if (commit >= trace.size()) {
+      mode_ = Mode::kIdle;
+    } else {
+      predict_commit_ = commit;
+      predict_start_ = start;
+    }
+    return block;
+  }
+
+  Block block;
+  block.context = predict_context_;
+  block.kind = "wrong path";
+  uint64_t base = wrong_pc_ & ~uint64_t(31);
+  block.start_pc = wrong_pc_;
+  unsigned start_hw = unsigned((wrong_pc_ >> 1) & 15);
+  if (random.chance(0.25)) {
+    block.taken = true;
+    block.end_hw = unsigned(random.range(start_hw, 15));
+    block.next_pc = wrong_target(wrong_pc_, ~uint64_t(0), ~uint64_t(0));
+    wrong_pc_ = block.next_pc;
+  } else {
+    block.end_hw = 15;
+    wrong_pc_ = (base + 32) & kVaMask;
+  }
+  return block;
+}
+
+void Bench::take_block(Block block) {
+  block.seq = next_seq_;
+  next_seq_ = (next_seq_ + 1) % 64;
+  block.uid = next_uid_++;
+  block.taken_cycle = cycle_;
+  blocks_taken_++;
+  blocks_since_reset_++;
+  if (first_offer_cycle_ == 0) first_offer_cycle_ = cycle_;
+
+  Context context = block.context;
+  Translation translation = translate(context, (block.start_pc & kVaMask) >> 12);
+  block.fault = translation.fault;
+  block.line = pa_of(context, block.start_pc) >> 6;
+  if (on_block) on_block(block);
+
+  ModelBlock model_block;
+  model_block.start_pc = block.start_pc;
+  model_block.end_hw = block.end_hw;
+  model_block.taken = block.taken;
+  model_block.next_pc = block.next_pc;
+  model_block.seq = block.seq;
+  model_block.fault = block.fault;
+  model_block.fill_error = block.fill_error;
+  auto fetch = [this, context](uint64_t va) -> uint16_t {
+    Translation result = translate(context, (va & kVaMask) >> 12);
+    if (result.fault) return 0;
+    return memory.halfword((result.ppn << 12) | (va & 0xfff));
+  };
+  std::vector<ModelUop> uops = model.block(model_block, fetch);
+  if (!model.error().empty()) fail("testbench predictor broke a rule: " + model.error());
+  block.uops = uops.size();
+  for (const ModelUop& uop : uops) expected_.push_back(uop);
+  note("block seq " + std::to_string(block.seq) + " " + hex(block.start_pc) + " [" +
+       std::to_string((block.start_pc >> 1) & 15) + ".." + std::to_string(block.end_hw) + "]" +
+       (block.taken ? " taken to " + hex(block.next_pc) : "") + " " + block.kind +
+       (block.correct ? " commits " + std::to_string(block.cbegin) + ".." + std::to_string(block.cend) : "") +
+       ", " + std::to_string(uops.size()) + " micro-ops");
+  if (block.leaves && block.correct) {
+    leave_live_ = true;
+    leave_commit_ = block.cend;
+  }
+  live_.push_back(block);
+  if (live_.size() > 64) live_.pop_front();
+}
+
+// ITLB
+void Bench::itlb_update() {
+  if (in_.itlb_resp) itlb_answers_.pop_front();
+  if (!(out_.itlb_req_valid && in_.itlb_ready)) return;
+  if (itlb_answers_.size() >= 4) fail("a fifth ITLB request while four are outstanding");
+  Context request;
+  request.asid = out_.itlb_asid;
+  request.xlate = out_.itlb_xlate;
+  // A lookup already in flight at the redirect may still leave with the old
+  // context for a cycle.
+  if (request != context_now_ && !(cycle_ <= last_redirect_cycle_ + 1 && request == context_before_))
+    fail("ITLB request for vpn " + hex(out_.itlb_vpn) + " carries asid " + std::to_string(request.asid) +
+         " xlate " + std::to_string(request.xlate) + ", the fetch context is asid " +
+         std::to_string(context_now_.asid) + " xlate " + std::to_string(context_now_.xlate));
+  Translation result = translate(request, out_.itlb_vpn);
+  ItlbAnswer answer;
+  answer.due = std::max(cycle_ + random.range(1, std::max(1u, itlb_latency)), itlb_last_due_ + 1);
+  answer.ppn = uint32_t(result.ppn);
+  answer.fault = result.fault;
+  itlb_last_due_ = answer.due;
+  itlb_answers_.push_back(answer);
+  itlb_lookups_++;
+}
+
+// L2
+void Bench::arm_fill_error(uint64_t line, unsigned beat) { fill_errors_[line] = beat; }
+
+LineState Bench::line_state(uint64_t line) const {
+  auto found = lines_.find(line);
+  LineState state = found == lines_.end() ? LineState::kAbsent : found->second;
+  auto set = set_lines_.find(unsigned(line & 255));
+  bool crowded = set != set_lines_.end() && set->second.size() > 4;
+  if (state == LineState::kPresent && (crowded || flips_ > 0)) state = LineState::kMaybe;
+  return state;
+}
+
+void Bench::fill_complete(const Fill& fill) {
+  set_lines_[unsigned(fill.line & 255)].insert(fill.line);
+  LineState state = (fill.poisoned || fill.error_any) ? LineState::kAbsent : LineState::kPresent;
+  if (fence_window_ && state == LineState::kPresent) state = LineState::kMaybe;
+  lines_[fill.line] = state;
+  if (snoop_open_ && fill.line == snoop_line_) snoop_fill_seen_ = true;
+}
+
+void Bench::send_snoop(uint64_t line, std::function<void()> accepted, std::function<void()> acked) {
+  if (snoop_busy()) fail("testbench sent a snoop while one is open");
+  snoop_pending_ = true;
+  snoop_line_ = line;
+  snoop_accepted_ = std::move(accepted);
+  snoop_acked_ = std::move(acked);
+}
+
+void Bench::random_snoop() {
+  if (options.snoop_rate <= 0 || snoop_busy() || finished_ || in_reset_) return;
+  if (!random.chance(options.snoop_rate)) return;
+  uint64_t line;
+  unsigned choice = unsigned(random.range(0, 3));
+  if (choice <= 1 && !live_.empty())
+    line = live_[random.range(0, live_.size() - 1)].line;
+  else if (choice == 2 && !fills_.empty())
+    line = fills_.front().line;
+  else
+    line = pa_of(context_now_, random.range(exec_low_, exec_high_ - 1)) >> 6;
+  snoop_pending_ = true;
+  snoop_line_ = line;
+  snoop_accepted_ = nullptr;
+  snoop_acked_ = nullptr;
+}
+
+void Bench::l2_update() {
+  if (in_.fill) {
+    Fill& head = fills_.front();
+    if (head.error_beat == int(head.beats)) head.error_any = true;
+    head.beats++;
+    if (head.beats == 2) {
+      fill_complete(head);
+      fills_.pop_front();
+    }
+  }
+
+  if (out_.l2_req_valid && in_.l2_ready) {
+    if (!fills_.empty())
+      fail("L2 request for line " + hex(out_.l2_req_line) + " while the miss of line " +
+           hex(fills_.front().line) + " is outstanding");
+    Fill fill;
+    fill.line = out_.l2_req_line;
+    fill.accept = cycle_;
+    unsigned latency = options.l2_latency;
+    unsigned spread = latency / 4;
+    uint64_t delay = std::max<uint64_t>(1, latency - spread + random.range(0, 2 * spread));
+    fill.due[0] = cycle_ + delay;
+    fill.due[1] = fill.due[0] + (random.chance(0.6) ? 1 : random.range(2, 4));
+    auto error = fill_errors_.find(fill.line);
+    if (error != fill_errors_.end()) {
+      fill.error_beat = int(error->second);
+      fill_errors_.erase(error);
+    }
+    fills_.push_back(fill);
+    l2_requests_[fill.line]++;
+    l2_request_total_++;
+    note("L2 request line " + hex(fill.line) + (fill.error_beat >= 0 ? " (fill error)" : ""));
+  }
+
+  if (snoop_pending_ && out_.snoop_ready) {
+    snoop_pending_ = false;
+    snoop_open_ = true;
+    snoop_accept_ = cycle_;
+    snoop_fill_seen_ = false;
+    snoops_++;
+    note("snoop line " + hex(snoop_line_));
+    LineState state = line_state(snoop_line_);
+    if (state == LineState::kPresent) snoop_hits_min_++;
+    if (state != LineState::kAbsent) snoop_hits_max_++;
+    for (Fill& fill : fills_) {
+      if (fill.line != snoop_line_) continue;
+      if (fill.beats == 0) {
+        // Poisoned: the beats come after the snoop's tag read bound, and carry
+        // garbage because they must be neither installed nor used.
+        fill.poisoned = true;
+        fill.due[0] = std::max(fill.due[0], cycle_ + 9);
+        fill.due[1] = std::max(fill.due[1], fill.due[0] + 1);
+      } else {
+        snoop_hits_max_++;
+      }
+    }
+    snoop_candidates_.clear();
+    for (const Block& block : live_) snoop_candidates_.insert(block.uid);
+    if (snoop_accepted_) {
+      auto callback = std::move(snoop_accepted_);
+      snoop_accepted_ = nullptr;
+      callback();
+    }
+  }
+
+  if (snoop_open_ && out_.snoop_ack_valid && in_.ack_ready) {
+    snoop_open_ = false;
+    last_ack_cycle_ = cycle_;
+    lines_[snoop_line_] = snoop_fill_seen_ ? LineState::kMaybe : LineState::kAbsent;
+    for (const Block& block : live_)
+      if (snoop_candidates_.count(block.uid)) {
+        stale_uids_.insert(block.uid);
+        stale_lines_.insert({block.uid, snoop_line_});
+      }
+    snoop_candidates_.clear();
+    note("snoop ack line " + hex(snoop_line_));
+    if (snoop_acked_) {
+      auto callback = std::move(snoop_acked_);
+      snoop_acked_ = nullptr;
+      callback();
+    }
+  } else if (snoop_open_ && cycle_ - snoop_accept_ > 5000) {
+    fail("snoop of line " + hex(snoop_line_) + " not acked for 5000 cycles");
+  }
+
+}
+
+std::vector<Bench::FillView> Bench::l2_outstanding() const {
+  std::vector<FillView> view;
+  for (const Fill& fill : fills_) view.push_back({fill.line, fill.beats, fill.poisoned});
+  return view;
+}
+
+std::vector<Block> Bench::plan(size_t count) {
+  std::vector<Block> blocks;
+  size_t commit = 0;
+  uint64_t start = trace.pc.empty() ? 0 : trace.pc[0];
+  Context saved = predict_context_;
+  predict_context_ = trace.initial;
+  while (blocks.size() < count && commit < trace.size()) {
+    size_t before = commit;
+    Block block = correct_block(commit, start, false);
+    block.line = pa_of(block.context, block.start_pc) >> 6;
+    blocks.push_back(block);
+    if (block.leaves) {
+      // continue after a special as the core would, from its next entry
+      commit = block.cend;
+      if (commit >= trace.size()) break;
+      start = trace.pc[commit];
+    }
+    if (commit == before && start == block.start_pc) break;
+  }
+  predict_context_ = saved;
+  return blocks;
+}
+
+void Bench::insert_entry(size_t at, uint64_t pc, unsigned length, const Special& special) {
+  if (at < commit_) fail("testbench inserted a trace entry behind rename");
+  trace.pc.insert(trace.pc.begin() + long(at), pc);
+  trace.length.insert(trace.length.begin() + long(at), uint8_t(length));
+  std::map<size_t, Special> moved;
+  for (auto& [index, entry] : trace.special) moved[index >= at ? index + 1 : index] = entry;
+  moved[at] = special;
+  trace.special = std::move(moved);
+  auto shift = [at](size_t& index) {
+    if (index >= at) index++;
+  };
+  shift(predict_commit_);
+  shift(leave_commit_);
+  for (Block& block : live_) {
+    shift(block.cbegin);
+    shift(block.cend);
+  }
+  offered_.clear();
+  if (mode_ == Mode::kCorrect) predict_start_ = trace.pc[predict_commit_];
+}
+
+}  // namespace harness

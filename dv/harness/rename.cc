@@ -1,0 +1,316 @@
+#include <cinttypes>
+#include <cstdio>
+#include <memory>
+
+#include "bench.h"
+
+namespace harness {
+
+namespace {
+
+std::string uop_text(const ModelUop& uop, unsigned path) {
+  return uop.str() + (path ? " path uoc" : " path legacy");
+}
+
+}  // namespace
+
+// MICRO-OPS TAKEN BY RENAME
+void Bench::take_uop(const ModelUop& uop, unsigned path, unsigned slot) {
+  uops_taken_[path]++;
+  insts_taken_ += uop.count;
+  if (!options.uoc && path) fail("micro-op from the micro-op cache while it is disabled: " + uop.str());
+  const Block* found = live_block(uop.seq);
+  if (!found)
+    fail("micro-op in slot " + std::to_string(slot) + " belongs to no block the FTQ holds: " +
+         uop_text(uop, path));
+  Block block = *found;
+  if (expected_.empty())
+    fail("micro-op in slot " + std::to_string(slot) +
+         " not expected, every micro-op of the blocks taken was delivered: " + uop_text(uop, path));
+  ModelUop want = expected_.front();
+  expected_.pop_front();
+  if (want != uop)
+    fail("micro-op stream, slot " + std::to_string(slot) + ": expected " + want.str() + ", seen " +
+         uop_text(uop, path));
+  note("uop " + uop.str());
+
+  // Nothing fetched before a snoop's ack, from a line it invalidated, may be
+  // delivered after the ack.
+  if (!stale_uids_.empty() && stale_uids_.count(block.uid) && uop.exc != kExcPageFault &&
+      uop.exc != kExcAccessFault) {
+    uint64_t lines[3] = {block.line, line_of(block.context, uop.pc),
+                         line_of(block.context, uop.pc + uop.length - 1)};
+    for (uint64_t line : lines)
+      if (stale_lines_.count({block.uid, line}))
+        fail("micro-op " + uop.str() + " delivered after the ack of the snoop of line " + hex(line) +
+             ", from a block fetched before the snoop");
+  }
+
+  if (uop.exc == kExcPageFault || uop.exc == kExcAccessFault) fault_stop_ = true;
+  if (uop.exc == kExcPartial) partial_seen++;
+  if (finished_) return;
+  if (trapped_ || diverged_) {
+    uops_discarded_++;
+    if (on_uop) on_uop(uop, block, false);
+    return;
+  }
+  if (!block.correct) {
+    wrong_path(block, uop);
+    return;
+  }
+  if (commit_ < block.cbegin)
+    fail("micro-ops lost: the correct path expects commit " + std::to_string(commit_) + " pc " +
+         hex(trace.pc[commit_]) + ", seen " + uop.str() + " from the block of commits " +
+         std::to_string(block.cbegin) + " on");
+  // A block [15..15] whose page faults reports the fault for the straddler,
+  // which the next block holds.
+  bool empty_fault = (uop.exc == kExcPageFault || uop.exc == kExcAccessFault) &&
+                     block.cbegin == block.cend && commit_ == block.cend;
+  if (commit_ >= block.cend && !empty_fault) {
+    if (block.leaves) {
+      wrong_path(block, uop);
+      return;
+    }
+    fail("micro-op " + uop.str() + " beyond the instructions of its block (commits " +
+         std::to_string(block.cbegin) + " to " + std::to_string(block.cend) + ")");
+  }
+  commit_check(uop, block);
+}
+
+// Maps a micro-op onto the commit order: its eliminated nops, then its own
+// instruction or pair.
+void Bench::commit_check(const ModelUop& uop, const Block& block) {
+  unsigned own = uop.fuse ? 2 : 1;
+  if (uop.count < own) fail("micro-op count below its own instructions: " + uop.str());
+  size_t at = commit_ + uop.count - own;
+  if (at + own > trace.size()) fail("micro-op runs past the end of the commit order: " + uop.str());
+  for (size_t j = commit_; j < at; j++) {
+    if (trace.pc[j + 1] != trace.pc[j] + trace.length[j] || trace.special.count(j))
+      fail("commit order: micro-op " + uop.str() + " counts commit " + std::to_string(j) + " at " +
+           hex(trace.pc[j]) + " as an eliminated nop in a run that is not sequential");
+  }
+  if (trace.pc[at] != uop.pc)
+    fail("commit order: expected pc " + hex(trace.pc[at]) + " (commit " + std::to_string(at) +
+         "), seen " + uop.str());
+
+  auto special = trace.special.find(at);
+  if (uop.exc != kExcNone) {
+    if (special == trace.special.end() || special->second.exc != uop.exc)
+      fail("exception micro-op on the correct path that the trace does not expect: " + uop.str());
+    if (special->second.exc_high >= 0 && bool(special->second.exc_high) != uop.exc_high)
+      fail("exc_high " + std::to_string(uop.exc_high) + " at " + hex(uop.pc) + ", expected " +
+           std::to_string(special->second.exc_high));
+    exceptions_seen[uop.exc]++;
+    commit_ = at + 1;
+    last_progress_cycle_ = cycle_;
+    last_commit_cycle_ = cycle_;
+    if (on_uop) on_uop(uop, block, true);
+    enter_special(at);
+    return;
+  }
+  for (size_t j = at; j < at + own; j++) {
+    auto entry = trace.special.find(j);
+    if (entry != trace.special.end() && entry->second.exc != kExcNone)
+      fail("expected exception " + std::to_string(entry->second.exc) + " at " + hex(trace.pc[j]) +
+           ", seen " + uop.str());
+  }
+  if (own == 2) {
+    if (trace.pc[at + 1] != trace.pc[at] + trace.length[at] ||
+        uop.length != unsigned(trace.length[at] + trace.length[at + 1]))
+      fail("commit order: fused micro-op " + uop.str() + " does not cover commits " +
+           std::to_string(at) + " and " + std::to_string(at + 1));
+  } else if (uop.length != trace.length[at]) {
+    fail("micro-op length " + std::to_string(uop.length) + ", the instruction at " + hex(uop.pc) +
+         " has " + std::to_string(trace.length[at]) + " bytes");
+  }
+  commit_ = at + own;
+  last_progress_cycle_ = cycle_;
+  last_commit_cycle_ = cycle_;
+  fused_seen[uop.fuse]++;
+  if (on_uop) on_uop(uop, block, true);
+
+  for (size_t j = at; j < at + own; j++) {
+    if (trace.special.count(j)) {
+      enter_special(j);
+      return;
+    }
+  }
+  if (block.leaves && commit_ > block.cend)
+    fail("micro-op " + uop.str() + " crosses the end of the correct path at commit " +
+         std::to_string(block.cend));
+  if (block.leaves && commit_ == block.cend && random.chance(0.5)) diverge("end of the correct path");
+}
+
+void Bench::wrong_path(const Block& block, const ModelUop& uop) {
+  if (!leave_live_ || commit_ != leave_commit_)
+    fail("micro-op " + uop.str() + " is off the correct path, which expects commit " +
+         std::to_string(commit_) + " pc " +
+         (commit_ < trace.size() ? hex(trace.pc[commit_]) : std::string("end")) +
+         (leave_live_ ? ", and the planted misprediction leaves it at commit " + std::to_string(leave_commit_)
+                      : ", and no misprediction explains it"));
+  uops_discarded_++;
+  diverge("wrong-path micro-op");
+  if (on_uop) on_uop(uop, block, false);
+}
+
+void Bench::diverge(const char* why) {
+  if (diverged_ || trapped_ || finished_ || commit_ >= trace.size()) return;
+  diverged_ = true;
+  divergences_++;
+  note(std::string("rename redirects: ") + why);
+  schedule_redirect(trace.pc[commit_], context_now_, random.range(0, redirect_delay));
+}
+
+void Bench::schedule_redirect(uint64_t pc, const Context& context, uint64_t delay) {
+  redirect_pending_ = true;
+  redirect_due_ = cycle_ + 1 + delay;
+  redirect_target_ = pc;
+  redirect_context_ = context;
+}
+
+void Bench::redirect_now() {
+  if (diverged_ || trapped_ || finished_ || commit_ >= trace.size()) return;
+  redirect_pending_ = true;
+  redirect_due_ = cycle_;
+  redirect_target_ = trace.pc[commit_];
+  redirect_context_ = context_now_;
+}
+
+void Bench::enter_special(size_t index) {
+  trapped_ = true;
+  const Special& special = trace.special.at(index);
+  note("special " + (special.name.empty() ? std::string("entry") : special.name) + " at " +
+       hex(trace.pc[index]));
+  Context next = special.set_context ? special.context : context_now_;
+  if (special.action) special.action(*this);
+  auto remaining = std::make_shared<uint64_t>(random.range(1, redirect_delay));
+  push_step([remaining] { return (*remaining)-- == 0; });
+  push_step([this, next] {
+    if (commit_ < trace.size()) schedule_redirect(trace.pc[commit_], next, 0);
+    return true;
+  });
+}
+
+// END OF RUN
+void Bench::start_finish() {
+  finished_ = true;
+  mode_ = Mode::kIdle;
+  offered_.clear();
+  steps_.clear();
+  redirect_pending_ = false;
+  last_commit_cycle_ = cycle_;
+  note("trace complete");
+  push_step([this] {
+    return !snoop_busy() && fence_phase_ == Phase::kIdle && sfence_phase_ == Phase::kIdle &&
+           reg_queue_.empty();
+  });
+  if (!check_counters) {
+    push_step([this] {
+      done_ = true;
+      return true;
+    });
+    return;
+  }
+  static const uint16_t kRead[] = {reg::kStatus,      reg::kErrinfo,      reg::kUopsUoc,
+                                   reg::kUopsLegacy,  reg::kInsts,        reg::kIcDataReads,
+                                   reg::kUocLookups,  reg::kUocHits,      reg::kUocBuilds,
+                                   reg::kUocAborts,   reg::kParityErrors, reg::kSnoopHits,
+                                   reg::kResyncs,     reg::kWdogTrips,    reg::kGatedCycles,
+                                   reg::kCycles};
+  push_step([this] {
+    for (uint16_t address : kRead)
+      read_register(address, [this, address](uint64_t value, bool error) {
+        if (error) fail("register read of " + hex(address) + " gave an error");
+        final_registers_[address] = value;
+        if (address == reg::kCycles) final_registers_[0xfff] = cycle_ - 1;
+      });
+    return true;
+  });
+  push_step([this] {
+    if (!reg_queue_.empty()) return false;
+    check_final_registers();
+    done_ = true;
+    return true;
+  });
+}
+
+void Bench::check_final_registers() {
+  std::string errors;
+  auto value = [this](uint16_t address) { return final_registers_[address]; };
+  auto within = [&errors](const char* name, uint64_t seen, uint64_t low, uint64_t high) {
+    if (seen < low || seen > high) {
+      errors += std::string(errors.empty() ? "" : "; ") + name + " reads " + std::to_string(seen) +
+                ", the testbench counted " + std::to_string(low);
+      if (high != low) errors += " to " + std::to_string(high);
+    }
+  };
+  within("CNT_UOPS_LEGACY", value(reg::kUopsLegacy), uops_taken_[0], uops_taken_[0]);
+  within("CNT_UOPS_UOC", value(reg::kUopsUoc), uops_taken_[1], uops_taken_[1]);
+  within("CNT_INSTS", value(reg::kInsts), insts_taken_, insts_taken_);
+  within("CNT_RESYNCS", value(reg::kResyncs), resyncs_ - resyncs_with_redirect_, resyncs_);
+  within("CNT_SNOOP_HITS", value(reg::kSnoopHits), snoop_hits_min_, snoop_hits_max_);
+  within("CNT_WDOG_TRIPS", value(reg::kWdogTrips), 0, 0);
+  uint64_t since_reset = final_registers_[0xfff] - reset_release_;
+  within("CNT_CYCLES", value(reg::kCycles), since_reset > 2 ? since_reset - 2 : 0, since_reset + 2);
+  if (flips_ == 0) {
+    within("CNT_PARITY_ERRORS", value(reg::kParityErrors), 0, 0);
+    within("ERRINFO", value(reg::kErrinfo), 0, 0);
+  } else if (value(reg::kParityErrors) > 0 && !(value(reg::kErrinfo) & 1)) {
+    errors += std::string(errors.empty() ? "" : "; ") + "ERRINFO not valid after parity errors";
+  }
+  if (!options.uoc) {
+    within("CNT_UOC_LOOKUPS", value(reg::kUocLookups), 0, 0);
+    within("CNT_UOC_HITS", value(reg::kUocHits), 0, 0);
+    within("CNT_UOC_BUILDS", value(reg::kUocBuilds), 0, 0);
+    within("CNT_UOC_ABORTS", value(reg::kUocAborts), 0, 0);
+    within("CNT_GATED_CYCLES", value(reg::kGatedCycles), 0, 0);
+    within("STATUS", value(reg::kStatus), 0, 0);
+  }
+  if (value(reg::kIcDataReads) == 0 && blocks_taken_ > 0)
+    errors += std::string(errors.empty() ? "" : "; ") + "CNT_IC_DATA_READS reads 0";
+  if (!errors.empty()) fail("counters: " + errors);
+}
+
+int Bench::run(const std::string& name) {
+  execute(name);
+  summary();
+  return 0;
+}
+
+void Bench::execute(const std::string& name) {
+  begin(name);
+  while (!done_) cycle();
+}
+
+void Bench::begin(const std::string& name) {
+  name_ = name;
+  reset(10);
+  if (!options.uoc) {
+    bool error = write_register_now(reg::kCtrl, 0x6);
+    if (error) fail("write of CTRL gave an error");
+  }
+  restart_correct(0);
+  last_progress_cycle_ = cycle_;
+}
+
+void Bench::resume() {
+  restart_correct(commit_);
+  last_progress_cycle_ = cycle_;
+}
+
+void Bench::summary() {
+  const std::string& name = name_;
+  uint64_t cycles = last_commit_cycle_ - reset_release_;
+  double ipc = cycles ? double(trace.size()) / double(cycles) : 0;
+  std::printf(
+      "PASS %s: %zu instructions, %" PRIu64 " micro-ops (%" PRIu64 " discarded), %" PRIu64
+      " cycles, IPC %.2f, %" PRIu64 " blocks, %" PRIu64 " redirects, %" PRIu64 " resyncs, %" PRIu64
+      " snoops, %" PRIu64 " upsets, %" PRIu64 " L2 requests, %" PRIu64 " ITLB lookups\n",
+      name.c_str(), trace.size(), uops_taken_[0] + uops_taken_[1], uops_discarded_, cycles, ipc,
+      blocks_taken_, redirects_, resyncs_, snoops_, flips_, l2_request_total_, itlb_lookups_);
+  if (options.legacy_ipc)
+    std::printf("IPC %s %.2f target 3.60 %s\n", name.c_str(), ipc, ipc >= 3.6 ? "met" : "missed");
+  std::fflush(stdout);
+}
+
+}  // namespace harness
