@@ -207,7 +207,8 @@ At most one demand miss is outstanding. A snoop is taken when
 ``l2_snoop_ready_o`` is high, which it is not while an earlier snoop waits for
 its ack, so at most one snoop is open at a time. The ack is held until
 ``l2_snoop_ack_ready_i``. L2 may send a snoop for any line at any time,
-including the line of the outstanding miss.
+including the line of the outstanding miss. A request that L2 takes after it
+has sent a snoop is answered with the line as it stands after that snoop.
 
 Rename
 ~~~~~~

@@ -351,7 +351,7 @@ void Bench::drive() {
   // predictor
   fill_predictor();
   unsigned offer = 0;
-  if (!predictor_hold && mode_ != Mode::kIdle && random.chance(offer_rate)) {
+  if (!predictor_hold && !offered_.empty() && random.chance(offer_rate)) {
     offer = unsigned(std::min<size_t>(2, offered_.size()));
     if (offer == 2 && offer_rate < 1 && random.chance(0.15)) offer = 1;
   }
@@ -702,7 +702,7 @@ void Bench::request_sfence(bool all, uint16_t asid, std::function<void()> done) 
 }
 
 void Bench::maintenance_update() {
-  if (fence_phase_ == Phase::kRequest && out_.fencei_ready) {
+  if (fence_phase_ == Phase::kRequest && in_.fencei && out_.fencei_ready) {
     fence_phase_ = Phase::kWait;
     fence_since_ = cycle_;
     fence_saw_resync_ = false;
@@ -730,7 +730,7 @@ void Bench::maintenance_update() {
     fail(fence_phase_ == Phase::kRequest ? "fence.i not taken" : "fence.i never completed");
   }
 
-  if (sfence_phase_ == Phase::kRequest && out_.sfence_ready) {
+  if (sfence_phase_ == Phase::kRequest && in_.sfence && out_.sfence_ready) {
     sfence_phase_ = Phase::kWait;
     sfence_since_ = cycle_;
     note("sfence.vma taken");

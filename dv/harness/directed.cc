@@ -793,7 +793,7 @@ void redirect_stages(Bench& bench) {
 }
 
 void reset_traffic(Bench& bench) {
-  bench.use_trace(loop_trace(bench, 8000));
+  bench.use_trace(loop_trace(bench, 24000));
   bench.options.mispredict = 0.05;
   bench.options.rename_stall = 0.2;
   bench.options.l2_latency = 30;
@@ -826,7 +826,10 @@ void reset_traffic(Bench& bench) {
       });
     });
     uint64_t blocks = bench.blocks_taken();
+    double offer_rate = bench.offer_rate;
+    bench.offer_rate = 1.0;  // the predictor offers two blocks in that cycle
     bench.cycle();
+    bench.offer_rate = offer_rate;
     if (!bench.snoop_open()) bench.fail("snoop not taken in the first cycle after reset");
     if (!bench.fence_open()) bench.fail("fence.i not taken in the first cycle after reset");
     if (!bench.sfence_open()) bench.fail("sfence.vma not taken in the first cycle after reset");

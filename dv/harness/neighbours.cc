@@ -368,6 +368,20 @@ void Bench::l2_update() {
     l2_requests_[fill.line]++;
     l2_request_total_++;
     note("L2 request line " + hex(fill.line) + (fill.error_beat >= 0 ? " (fill error)" : ""));
+
+    // A miss on a snooped line after the snoop was taken shows that the line
+    // was read again from L2, which answers with the new bytes. The blocks of
+    // that line are let off, because the testbench cannot see which of them
+    // read the cache before the invalidation.
+    for (const Block& block : live_) {
+      if (block.line != fill.line) continue;
+      if (snoop_open_ && block.line == snoop_line_) snoop_candidates_.erase(block.uid);
+      if (stale_lines_.erase({block.uid, fill.line})) {
+        bool other = false;
+        for (const auto& entry : stale_lines_) other |= entry.first == block.uid;
+        if (!other) stale_uids_.erase(block.uid);
+      }
+    }
   }
 
   if (snoop_pending_ && out_.snoop_ready) {

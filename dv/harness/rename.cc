@@ -93,6 +93,17 @@ void Bench::commit_check(const ModelUop& uop, const Block& block) {
     fail("commit order: expected pc " + hex(trace.pc[at]) + " (commit " + std::to_string(at) +
          "), seen " + uop.str());
 
+  // A planted taken end on the first halfword of an instruction gives a
+  // partial micro-op at that instruction. Its eliminated nops retire, and
+  // rename redirects to the instruction.
+  if (uop.exc == kExcPartial && block.leaves && at == block.cend) {
+    commit_ = at;
+    last_progress_cycle_ = cycle_;
+    last_commit_cycle_ = cycle_;
+    wrong_path(block, uop);
+    return;
+  }
+
   auto special = trace.special.find(at);
   if (uop.exc != kExcNone) {
     if (special == trace.special.end() || special->second.exc != uop.exc)
