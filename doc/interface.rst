@@ -821,7 +821,8 @@ and has no effect. Reserved fields read as 0 and ignore writes. The C header
    * - 0x0C8
      - CNT_SNOOP_HITS
      - RO
-     - snoops that found their line in the instruction cache
+     - snoops that found their line in the instruction cache, or a way of
+       its set whose tag failed parity
    * - 0x0D0
      - CNT_RESYNCS
      - RO

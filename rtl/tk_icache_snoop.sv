@@ -147,7 +147,7 @@ module tk_icache_snoop
 
   assign evict_ways_o = hit_ways | error_ways | victim_way;
   assign evict_valid_o = compare && |evict_ways_o;
-  assign hit_o = compare && |hit_ways;
+  assign hit_o = compare && |(hit_ways | error_ways);
   assign parity_error_o = compare && |error_ways;
 
   // FTQ CHECK
