@@ -713,6 +713,7 @@ void Bench::maintenance_update() {
     if (rename_hold || trapped_)
       for (Fill& fill : fills_)
         if (fill.beats == 0) fill.poisoned = true;
+    for (Fill& fill : fills_) fill.fenced = true;
     for (auto& [line, state] : lines_)
       if (state == LineState::kPresent) state = LineState::kMaybe;
   } else if (fence_phase_ == Phase::kWait && out_.fencei_done) {

@@ -207,6 +207,7 @@ class Bench {
     uint64_t due[2] = {0, 0};
     unsigned beats = 0;
     bool poisoned = false;
+    bool fenced = false;  // outstanding at a fence.i, so never installed
     bool error_any = false;
     int error_beat = -1;
     uint64_t accept = 0;

@@ -721,7 +721,7 @@ void snoop_queued(Bench& bench) { queued_snoops(bench, "snoop_queued", false); }
 void snoop_tag_parity(Bench& bench) { queued_snoops(bench, "snoop_tag_parity", true); }
 
 void fence_i(Bench& bench) {
-  bench.use_trace(loop_trace(bench, 8000));
+  bench.use_trace(loop_trace(bench, 16000));
   bench.options.mispredict = 0.03;
   bench.options.rename_stall = 0.2;
   bench.options.l2_latency = 24;

@@ -305,7 +305,7 @@ LineState Bench::line_state(uint64_t line) const {
 
 void Bench::fill_complete(const Fill& fill) {
   set_lines_[unsigned(fill.line & 255)].insert(fill.line);
-  LineState state = (fill.poisoned || fill.error_any) ? LineState::kAbsent : LineState::kPresent;
+  LineState state = (fill.poisoned || fill.fenced || fill.error_any) ? LineState::kAbsent : LineState::kPresent;
   if (fence_window_ && state == LineState::kPresent) state = LineState::kMaybe;
   lines_[fill.line] = state;
   if (snoop_open_ && fill.line == snoop_line_) snoop_fill_seen_ = true;
@@ -392,7 +392,8 @@ void Bench::l2_update() {
     snoops_++;
     note("snoop line " + hex(snoop_line_));
     LineState state = line_state(snoop_line_);
-    if (state == LineState::kPresent) snoop_hits_min_++;
+    // A fence.i open at the same time may clear the line first.
+    if (state == LineState::kPresent && fence_phase_ == Phase::kIdle) snoop_hits_min_++;
     if (state != LineState::kAbsent) snoop_hits_max_++;
     for (Fill& fill : fills_) {
       if (fill.line != snoop_line_) continue;
