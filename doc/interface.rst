@@ -846,8 +846,11 @@ Parity and fill errors
 ----------------------
 
 The instruction cache keeps one parity bit per tag and one per data byte. A
-parity error found by a fetch is handled as a miss: the failing way is
-invalidated with an eviction notice and the line is fetched again from L2.
+fetch checks the tags of every valid way of its set and the data of the way
+it reads. Every way that fails is invalidated with an eviction notice. The
+fetch then uses another way that holds its line with good parity, or misses
+and fetches the line again from L2. ERRINFO names the line that the failing
+lookup was for.
 The fill data is forwarded to the waiting block, so the block makes progress
 even if the array keeps failing. ERRINFO and CNT_PARITY_ERRORS record the
 error. No micro-op is ever built from bytes that failed parity.

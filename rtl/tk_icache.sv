@@ -272,11 +272,12 @@ module tk_icache
     end
   end
 
-  // A matching way with bad tag parity, or the predicted way's row with bad
-  // data parity, is invalidated. The lookup then misses unless another way
-  // holds the line with good parity.
+  // Every valid way with bad tag parity, and the predicted way's row with bad
+  // data parity, is invalidated. An upset can make a tag miss its own line,
+  // so a failing way is dropped whether it matches or not. The lookup then
+  // misses unless another way holds the line with good parity.
   assign good_ways = match_ways & tag_parity_ok;
-  assign tag_error_ways = match_ways & ~tag_parity_ok;
+  assign tag_error_ways = lookup_valid & ~tag_parity_ok;
   assign predicted_good = |(good_ways & i2_way_onehot);
   assign data_error = predicted_good && !data_parity_ok;
   assign error_ways = tag_error_ways | (data_error ? i2_way_onehot : '0);
