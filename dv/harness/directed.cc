@@ -356,7 +356,7 @@ void bkpt_pair(Bench& bench) {
 
   uint64_t alone = 0;
   bench.on_uop = [&bench, armed, first, &alone](const ModelUop& uop, const Block& block, bool correct) {
-    if (!correct || block.leaves || uop.pc != first || !*armed) return;
+    if (!correct || uop.pc != first || !*armed) return;
     if (uop.fuse != kFuseNone || uop.op != kOpLui)
       bench.fail("breakpoint armed on the second instruction, yet the pair at " + hex(first) +
                  " was delivered as " + uop.str());
@@ -437,6 +437,7 @@ void itlb_fault(Bench& bench) {
   Trace trace = page_trace_start(bench);
   uint64_t pc = bench.program.entry + 2;
   BranchChoice choose = coin(bench.options.seed);
+  size_t last_unmap = 0;
   while (trace.size() < 6000) {
     walk(trace, bench.program, pc, 100000, choose, access_page);
     trace.special[trace.size() - 1] = trap(kExcAccessFault, 0, "access fault");
@@ -473,6 +474,7 @@ void straddle_fault(Bench& bench) {
   Trace trace = page_trace_start(bench);
   uint64_t pc = bench.program.entry + 2;
   BranchChoice choose = coin(bench.options.seed);
+  size_t last_unmap = 0;
   while (trace.size() < 6000) {
     walk(trace, bench.program, pc, 100000, choose, second_page_straddler);
     trace.special[trace.size() - 1] = trap(kExcPageFault, 1, "fault on the second page", map_page(0x11));
@@ -487,7 +489,11 @@ void straddle_fault(Bench& bench) {
       b.request_sfence(true, 0);
     };
     trace.special[trace.size() - 1] = unmap;
+    last_unmap = trace.size() - 1;
   }
+  // The pages stay mapped for the last few instructions, which pass the
+  // straddlers again.
+  trace.special.erase(last_unmap);
   walk(trace, bench.program, pc, 20, choose);
   bench.use_trace(trace);
   bench.options.mispredict = 0.04;
