@@ -370,12 +370,12 @@ void Bench::l2_update() {
     note("L2 request line " + hex(fill.line) + (fill.error_beat >= 0 ? " (fill error)" : ""));
 
     // A miss on a snooped line after the snoop was taken shows that the line
-    // was read again from L2, which answers with the new bytes. The blocks of
-    // that line are let off, because the testbench cannot see which of them
-    // read the cache before the invalidation.
+    // was read again from L2, which answers with the new bytes. Every block
+    // that uses the line, a straddler's first halfword included, is let off,
+    // because the testbench cannot see which of them read the cache before
+    // the invalidation.
     for (const Block& block : live_) {
-      if (block.line != fill.line) continue;
-      if (snoop_open_ && block.line == snoop_line_) snoop_candidates_.erase(block.uid);
+      if (snoop_open_ && fill.line == snoop_line_) snoop_candidates_.erase(block.uid);
       if (stale_lines_.erase({block.uid, fill.line})) {
         bool other = false;
         for (const auto& entry : stale_lines_) other |= entry.first == block.uid;
