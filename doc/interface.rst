@@ -208,7 +208,14 @@ At most one demand miss is outstanding. A snoop is taken when
 its ack, so at most one snoop is open at a time. The ack is held until
 ``l2_snoop_ack_ready_i``. L2 may send a snoop for any line at any time,
 including the line of the outstanding miss. A request that L2 takes after it
-has sent a snoop is answered with the line as it stands after that snoop.
+has sent a snoop is answered with the line as it stands after that snoop. L2
+must snoop every write to a line for which it has taken a miss request, even
+while the fill is under way, because the front end cannot detect a fill torn
+by such a write.
+
+A poisoned miss (see `Snoops and inclusion`_) is still received to its last
+beat. Its beats are neither installed nor forwarded, its error flag is
+ignored, and the request is sent again only after the last beat.
 
 Rename
 ~~~~~~
@@ -696,7 +703,20 @@ bytes is delivered.
 A valid micro-op cache entry implies that its instruction cache line, and the
 line of a straddler's first halfword, are present. Replacement, parity
 errors, snoops and fence.i all send eviction notices in the same cycle as
-the valid bit clears, before any new tag becomes valid.
+the valid bit clears, before any fill data is written and before any new tag
+becomes valid. The micro-op cache takes an eviction notice in every cycle,
+with no ready. A fence.i clears both caches at once instead of sending
+notices.
+
+The order inside a snoop is fixed. The tag read and compare come first, then
+in one cycle the invalidation, the eviction notices and the poison. The FTQ
+compare runs on the state after the invalidation, so a block issued after it
+finds the line gone. The ack is raised no earlier than the cycle after the
+FTQ answer, and after the resync of a hit has flushed.
+
+A fill with an error installs nothing. Its victim stays invalid, and the
+waiting block takes an access fault and is never built. On reset the front
+end drops an ack it has not yet sent.
 
 Collisions
 ~~~~~~~~~~
@@ -879,6 +899,25 @@ that the model and tests follow one specification.
 - A fused pair is never delivered fused from the micro-op cache when its
   first instruction is predicted taken or its second carries an armed
   breakpoint, because such blocks are legacy-only or end before the pair.
+- Every legacy block carries its instruction cache pointer (and its
+  straddler's previous-line pointer, compared from the cycle the aligner
+  captures the carry) and its ASID from I2 to the build buffer. Every
+  eviction notice marks matching blocks not to be built, from the block at
+  I2 in the same cycle (by the way it has just read) through P, X, D1, D2
+  and the build buffer. A block that missed uses the fill's victim way as its
+  pointer.
+- In its write slot the build compares its key with the set's tags, drops a
+  duplicate, allocates and writes the data row. The tag becomes valid in a
+  later cycle, and an invalidation that hits the build's pointers or ASID in
+  that cycle cancels the tag write. The victim is never a way that a lookup
+  in flight still reads.
+- A redirect or resync aborts a build only when its block is incomplete. A
+  complete build survives and stays subject to every invalidation.
+- An sfence.vma marks blocks from I2 to the commit by ASID. Until the next
+  redirect the build buffer drops its waiting build and every build it
+  completes, rather than holding them.
+- The data RAMs are gated only with no miss open, a poisoned one included,
+  and every fill write raises their enables.
 - The watchdog counts cycles in which rename is ready, the FTQ holds a
   block not yet delivered and nothing is delivered. At LIMIT it resyncs and
   forces legacy mode for FORCE blocks, then returns to normal, and counts the
