@@ -57,19 +57,22 @@ their tests are in the test plan for that unit.
      - data corruption
      - Legacy blocks carry their pointer and ASID to the build buffer, and
        every invalidation marks matching blocks in flight not to be built.
-     - not built yet (micro-op cache); ``make model`` covers the rule
+     - not built yet (micro-op cache); ``make model`` checks the rule and
+       ``make model-faults`` finds it broken
    * - R7
      - The data RAMs are gated with a fill outstanding, so the tag is written
        and the data is not.
      - data corruption
      - Gate only with no fill outstanding; enables rise for every fill write.
-     - not built yet (path controller gating)
+     - not built yet (path controller gating); ``make model`` checks the
+       rule and ``make model-faults`` finds it broken
    * - R8
      - Reset with a fill outstanding and a snoop unacked. L2 waits for the
        ack forever and the old fill lands under a new request.
      - hang, data corruption
      - L2 abandons every open transaction when the front end resets.
-     - ``make test`` case ``reset_traffic``
+     - ``make test`` case ``reset_traffic``; ``make model`` and
+       ``make model-faults``
    * - R9
      - A 12-input packer holding 4 cannot take a 10-micro-op window and
        delivers 5.0 per cycle.
@@ -95,7 +98,8 @@ their tests are in the test plan for that unit.
        acks while an entry still points at that way.
      - data corruption
      - A snoop treats every way of its set with a tag parity error as a hit.
-     - ``make test`` case ``snoop_tag_parity``
+     - ``make test`` case ``snoop_tag_parity``; ``make model`` and
+       ``make model-faults``
    * - S1
      - M-mode firmware at the VA of a user loop hits the user's micro-op
        cache entries, because the key lacks the translation mode.
