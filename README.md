@@ -1,0 +1,113 @@
+# Tinker-UOC
+
+Tinker-UOC is the instruction-delivery front end of an RV64GC application
+core. It takes predicted fetch blocks from a branch predictor and delivers
+micro-ops to rename, up to six per cycle. It is written in SystemVerilog for
+one 425 MHz clock on ASAP7.
+
+The legacy path is complete: fetch target queue, 64 KiB instruction cache,
+aligner, 4-wide fusing decoder and micro-op queue. The micro-op cache and the
+path controller are not built yet, so every block is delivered by the legacy
+path, whatever `UOC_EN` says.
+
+```text
+                 ┌──────────────────────────── resync_pc ◄──────────────────────────┐
+predictor ══2══► │ FTQ (32) │ ═► I1 I2 icache ═► fetch buffer ═► P X aligner ═► D1 D2 decoder ═► queue (48) ═6═► rename
+                 │ ITLB port│      │  64 KiB, 4-way                  5 slots          4 micro-ops       │
+                 │ 4 bkpts  │      ├─ L2 miss, fill, snoop                                               │
+                 └────▲─────┘      └─ eviction notices (micro-op cache, not built yet)                   │
+                      └──────────── release and delivered PC ◄────────────────────────────────────────────┘
+```
+
+## Features
+
+- Fetch target queue of 32 blocks, two enqueued per cycle, page-run
+  translation through the ITLB port with up to four lookups outstanding,
+  four breakpoint comparators, in-order issue from registers, retention until
+  a younger block's micro-op is taken, redirect, and resync from the oldest
+  instruction not yet delivered.
+- Instruction cache of 64 KiB, 4 ways and 64-byte lines, with way prediction
+  and replay, tag and data parity with invalidate and refetch, one L2 miss
+  with fill forwarding, fill errors, snoops (including ways whose tag fails
+  parity), poison of a snooped miss, fence.i and eviction notices.
+- Aligner with a 4-window fetch buffer on credit, a parallel-prefix boundary
+  search, straddling instructions across windows and pages, and groups of up
+  to five instructions across two blocks.
+- Decoder for RV64GC with Zicsr and Zifencei, illegal-instruction detection,
+  lui/addi, auipc/addi, auipc/jalr and slli/srli fusion, nop elimination, and
+  fault, breakpoint and partial-instruction micro-ops.
+- Micro-op queue of 48 entries, six written and six delivered per cycle.
+- Register block with the full map (the micro-op cache and path controller
+  fields are held but have no effect yet) and a C header in `include/`.
+
+The ports, micro-op format, stream rules and registers are specified in
+[doc/interface.rst](doc/interface.rst).
+
+## Running
+
+```sh
+make test SEED=11     # reference model, aligner testbench, top-level harness
+make lint             # Verilator -Wall and slang
+make elab             # synthesis lint: no latches, loops, undriven or multiply driven nets
+make model            # protocol models (outside CI)
+build/tk_harness --elf sw/loops/crc32.elf --commits build/sw/crc32.commits --uoc off \
+  --mispredict 0.05 --l2-latency 24 --rename-stall 0.3 --seed 11
+```
+
+`.ci/run` installs what it needs and runs lint, test, elab and the mutants of
+the units whose tests pass. The tools that run each step are listed in
+[tools/README.rst](tools/README.rst).
+
+The architectural instruction order comes from QEMU user mode, not Spike,
+which no package registry here serves (see [sw/README.rst](sw/README.rst)).
+QEMU logs every executed PC and the bytes of every rewritten instruction,
+which gives the self-modifying program its patched bytes.
+
+## Measured results
+
+Every figure below was measured by `make test SEED=11`, which prints it.
+Legacy instructions per cycle are measured with rename always ready and no
+planted mispredictions, over the whole program, against the 3.6 target.
+
+| kernel | instructions | legacy IPC | target 3.6 |
+|---|---|---|---|
+| collatz | 41,181 | 3.29 | missed |
+| compressed | 48,653 | 3.79 | met |
+| crc32 | 57,703 | 3.88 | met |
+| fusion | 56,740 | 3.99 | met |
+| matmul | 33,904 | 3.58 | missed |
+| memcpy | 64,329 | 3.93 | met |
+| nops | 55,823 | 3.91 | met |
+| saxpy | 62,189 | 3.84 | met |
+| sort | 48,415 | 3.82 | met |
+| strings | 54,704 | 3.86 | met |
+
+`make test` passes its 48 top-level runs, the aligner testbench and the
+reference model's self-check at SEED=11, in Verilator and in the four-state
+simulator (`make sim4`). `make lint` and `make elab` pass. `make model`
+checks the two protocol models (1,677,030 and 811,861 states, both under a
+minute).
+
+The micro-op cache targets (85% of micro-ops from the cache, 80% fewer data
+reads, 5.5 micro-ops per cycle, the 4-cycle miss bound) are not measured yet,
+because the micro-op cache is not built.
+
+## Known issues
+
+- The micro-op cache, the path controller, clock gating, the wake timer
+  and the watchdog are not built. `UOC_EN`, `GATE_EN`, `FILTER_EN`,
+  `FORCE_LEGACY`, POWER, FILTER and WDOG are stored but have no effect, and
+  their counters and STATUS read 0.
+- Legacy instructions per cycle miss 3.6 on collatz (3.29) and matmul
+  (3.58), although their blocks average more than 3.6 instructions. Stage P
+  of the aligner moves one window per cycle into stage X, so after a group
+  that finishes two short blocks, stage X holds a single block and sends its
+  last instruction alone while windows wait in the fetch buffer. A second
+  window per cycle through stage P would remove these groups; it is not
+  built yet.
+- The harness cannot see which blocks read a snooped line before the
+  invalidation, and lets off every block of a line that L2 is asked for
+  again after the snoop (see doc/test_plan.rst).
+- `make coverage`, `make formal`, `make synth` and `make pnr` are not built
+  yet and fail when run.
+- Counter wrap-around is not tested.
