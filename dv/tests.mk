@@ -5,7 +5,7 @@ HARNESS_RUNS := $(HARNESS_BUILD)/runs
 HARNESS_CASES := $(HARNESS_BUILD)/cases
 HARNESS_CXX_SOURCES := $(wildcard dv/harness/*.cc) dv/common/tk_program.cc dv/model/tk_model.cc
 HARNESS_HEADERS := $(wildcard dv/harness/*.h) dv/common/tk_program.h dv/model/tk_model.h
-HARNESS_TIMEOUT ?= 900
+HARNESS_TIMEOUT ?= 120
 
 # Lint runs separately, so warnings do not stop the test build. Unknown values
 # are randomized so that the run does not depend on zeros.
@@ -34,12 +34,16 @@ $(HARNESS_CASES)/%.elf: dv/tests/cases/%.S dv/tests/cases/cases.ld
 
 # RUNS
 # Each run leaves its log and a status file, so that every run is reported
-# and the summary decides the result.
+# and the summary decides the result. A run killed by the timeout or a crash
+# leaves no result line of its own, so one is added to its log.
 define harness_run
 $(HARNESS_RUNS)/$(1).status: $(HARNESS) $(3)
 	@mkdir -p $$(@D)
 	@status=0; timeout $(HARNESS_TIMEOUT) $(HARNESS) $(2) > $(HARNESS_RUNS)/$(1).log 2>&1 || status=$$$$?; \
 		echo $$$$status > $$@; \
+		if [ $$$$status != 0 ] && ! grep -q '^FAIL' $(HARNESS_RUNS)/$(1).log; then \
+			if [ $$$$status = 124 ]; then why="timed out after $(HARNESS_TIMEOUT) s"; else why="exit $$$$status"; fi; \
+			echo "FAIL $(1): $$$$why with no result" >> $(HARNESS_RUNS)/$(1).log; fi; \
 		if [ $$$$status = 0 ]; then echo "pass $(1)"; else echo "FAIL $(1) (exit $$$$status, $(HARNESS_RUNS)/$(1).log)"; fi
 HARNESS_STATUS += $(HARNESS_RUNS)/$(1).status
 endef

@@ -190,7 +190,7 @@ void Bench::reset(unsigned count, const std::function<void()>& before_release) {
   bkpt_pending_.clear();
   flush();
   offered_.clear();
-  mode_ = Mode::kIdle;
+  mode_ = restart_mode_ = Mode::kIdle;
   next_seq_ = 0;
   blocks_since_reset_ = 0;
   model = Model();
@@ -550,9 +550,13 @@ void Bench::update() {
       mode_ = Mode::kIdle;
       offered_.clear();
     } else if (blocks_since_reset_ == 0) {
-      // No block was ever taken, so the front end knows no PC to name and
-      // the predictor keeps its place.
-      if (mode_ == Mode::kCorrect) restart_correct(commit_);
+      // No block was taken since reset, so the front end knows no PC to name
+      // and the predictor goes back to the first block it was to send. Its
+      // offers may have walked onto a planted wrong path meanwhile.
+      if (restart_mode_ == Mode::kCorrect)
+        restart_correct(commit_);
+      else if (restart_mode_ == Mode::kWrong)
+        restart_wrong(restart_pc_);
     } else if (!diverged_ && !trapped_ && commit_ < trace.size() &&
                out_.resync_pc == trace.pc[commit_]) {
       restart_correct(commit_);
@@ -580,7 +584,7 @@ void Bench::update() {
          (commit_ < trace.size() ? hex(trace.pc[commit_]) : std::string("end")) +
          ", FTQ mirror holds " + std::to_string(live_.size()) + " blocks and " +
          std::to_string(expected_.size()) + " expected micro-ops");
-  uint64_t limit = options.max_cycles ? options.max_cycles : 2000000 + 200 * trace.size();
+  uint64_t limit = options.max_cycles ? options.max_cycles : 200000 + 20 * trace.size();
   if (cycle_ > limit) fail("cycle limit " + std::to_string(limit) + " reached");
 }
 

@@ -114,6 +114,10 @@ class Bench {
   // Inserts a trace entry at index at, which rename has not reached, and
   // moves every index the predictor and the FTQ mirror hold.
   void insert_entry(size_t at, uint64_t pc, unsigned length, const Special& special);
+  // Ends the trace tail entries past rename, but never below minimum entries
+  // and never inside what the predictor has walked. A test runs on a long
+  // trace and calls this once it has what it needs.
+  void end_trace(size_t minimum, size_t tail = 1000);
   void reset(unsigned cycles, const std::function<void()>& before_release = {});
   void cycle();
   void cycles(unsigned count) {
@@ -303,6 +307,8 @@ class Bench {
   size_t predict_commit_ = 0;
   uint64_t predict_start_ = 0;
   uint64_t wrong_pc_ = 0;
+  Mode restart_mode_ = Mode::kIdle;  // where the predictor last restarted
+  uint64_t restart_pc_ = 0;
   Context predict_context_;
   std::deque<Block> offered_;
   uint64_t exec_low_ = 0, exec_high_ = 0;

@@ -355,7 +355,7 @@ void bkpt_pair(Bench& bench) {
   bench.use_trace(trace);
 
   uint64_t alone = 0;
-  bench.on_uop = [&bench, armed, first, &alone](const ModelUop& uop, const Block& block, bool correct) {
+  bench.on_uop = [&bench, armed, first, &alone](const ModelUop& uop, const Block&, bool correct) {
     if (!correct || uop.pc != first || !*armed) return;
     if (uop.fuse != kFuseNone || uop.op != kOpLui)
       bench.fail("breakpoint armed on the second instruction, yet the pair at " + hex(first) +
@@ -437,7 +437,6 @@ void itlb_fault(Bench& bench) {
   Trace trace = page_trace_start(bench);
   uint64_t pc = bench.program.entry + 2;
   BranchChoice choose = coin(bench.options.seed);
-  size_t last_unmap = 0;
   while (trace.size() < 6000) {
     walk(trace, bench.program, pc, 100000, choose, access_page);
     trace.special[trace.size() - 1] = trap(kExcAccessFault, 0, "access fault");
@@ -568,7 +567,8 @@ int way_of(const std::string& name) {
 constexpr int kTagBits = 30;
 
 void parity(Bench& bench, bool data) {
-  bench.use_trace(loop_trace(bench, 8000));
+  const size_t kLength = 8000;
+  bench.use_trace(loop_trace(bench, 6 * kLength));
   bench.options.mispredict = 0.03;
   bench.options.rename_stall = 0.2;
   struct Upset {
@@ -579,13 +579,63 @@ void parity(Bench& bench, bool data) {
   auto upsets = std::make_shared<std::vector<Upset>>();
   auto cycle = std::make_shared<uint64_t>(0);
   auto armed_after = std::make_shared<uint64_t>(3000);
-  bench.upset_hook = [&bench, data, upsets, cycle, armed_after](const char* name, int row, int width) {
+  struct Macro {
+    std::string name;
+    int row;
+    int bits;
+  };
+  auto row_macros = std::make_shared<std::vector<Macro>>();
+  auto target = std::make_shared<Macro>();  // bits holds the bit to flip
+  bench.upset_hook = [&bench, data, upsets, cycle, armed_after, row_macros, target](const char* name, int row,
+                                                                                     int width) {
     std::string text = name;
     if (bench.now() < *armed_after || !(data ? is_data_array(text) : is_tag_array(text))) return -1;
     if (*cycle == 0) *cycle = bench.now();
-    if (bench.now() != *cycle) return -1;
-    upsets->push_back({text, row, way_of(text)});
-    return int(bench.random.range(0, uint64_t((data ? width : kTagBits) - 1)));
+    int way = way_of(text);
+
+    // Every way of the set read in one cycle gets one flip in its tag.
+    if (!data) {
+      if (bench.now() != *cycle) return -1;
+      for (const Upset& upset : *upsets)
+        if (upset.way == way) return -1;
+      upsets->push_back({text, row, way});
+      return int(bench.random.range(0, kTagBits - 1));
+    }
+
+    // A data row spans several macros, and two flips in one row can cancel in
+    // the parity of one byte. The macros of one row are therefore found in
+    // the first cycle, and the next read of that row gets a single flip,
+    // placed anywhere in the row.
+    if (!upsets->empty()) return -1;
+    if (!target->name.empty()) {
+      if (text != target->name || row != target->row) return -1;
+      upsets->push_back({text, row, way});
+      return target->bits;
+    }
+    if (bench.now() == *cycle) {
+      if (row_macros->empty() || (way == way_of(row_macros->front().name) && row == row_macros->front().row))
+        row_macros->push_back({text, row, width});
+      return -1;
+    }
+    int total = 0;
+    for (const Macro& macro : *row_macros) total += macro.bits;
+    int bit = int(bench.random.range(0, uint64_t(total - 1)));
+    for (const Macro& macro : *row_macros) {
+      if (bit < macro.bits) {
+        *target = {macro.name, macro.row, bit};
+        break;
+      }
+      bit -= macro.bits;
+    }
+    return -1;
+  };
+
+  // The run goes on past the upset for the refetch of the failing line.
+  auto ended = std::make_shared<bool>(false);
+  bench.on_cycle = [&bench, upsets, ended, kLength] {
+    if (*ended || upsets->empty()) return;
+    bench.end_trace(kLength);
+    *ended = true;
   };
   const char* name = data ? "parity_data" : "parity_tag";
   bench.execute(name);
@@ -648,7 +698,9 @@ void snoop_miss(Bench& bench) {
 // Stalls rename until the queues are full, then snoops the line of a queued
 // block and checks for the resync before the ack.
 void queued_snoops(Bench& bench, const char* name, bool tag_upset) {
-  bench.use_trace(loop_trace(bench, 8000));
+  const unsigned kRounds = 8;
+  const size_t kLength = 8000;
+  bench.use_trace(loop_trace(bench, 6 * kLength));
   bench.options.mispredict = 0.02;
   bench.options.rename_stall = 0.1;
   enum class State { kRun, kHold, kSnoop };
@@ -682,10 +734,10 @@ void queued_snoops(Bench& bench, const char* name, bool tag_upset) {
     };
   }
 
-  bench.on_cycle = [&bench, state, since, accepted, rounds, resynced, snoop_set, tag_upset] {
+  bench.on_cycle = [&bench, state, since, accepted, rounds, resynced, snoop_set, tag_upset, kRounds, kLength] {
     uint64_t now = bench.now();
     if (*state == State::kRun) {
-      if (*rounds < 8 && now > *since + 600 && bench.commit() > 200 && !bench.diverged() &&
+      if (*rounds < kRounds && now > *since + 600 && bench.commit() > 200 && !bench.diverged() &&
           !bench.trapped() && !bench.finished() && !bench.snoop_busy()) {
         bench.rename_hold = true;
         *since = now;
@@ -708,7 +760,7 @@ void queued_snoops(Bench& bench, const char* name, bool tag_upset) {
             if (tag_upset) *snoop_set = int(line & 255);
             mutate_line(bench, line);
           },
-          [&bench, accepted, rounds, resynced, state, since, snoop_set] {
+          [&bench, accepted, rounds, resynced, state, since, snoop_set, kRounds, kLength] {
             *snoop_set = -1;
             if (bench.last_resync_cycle() >= *accepted && bench.last_resync_cycle() <= bench.now()) (*resynced)++;
             else bench.fail("snoop of a line the FTQ holds was acked without a resync");
@@ -716,18 +768,21 @@ void queued_snoops(Bench& bench, const char* name, bool tag_upset) {
             bench.rename_hold = false;
             *since = bench.now();
             *state = State::kRun;
+            if (*rounds == kRounds) bench.end_trace(kLength);
           });
     }
   };
   bench.execute(name);
-  if (*rounds < 5) bench.fail("only " + std::to_string(*rounds) + " snoops of queued blocks");
+  if (*rounds < kRounds) bench.fail("only " + std::to_string(*rounds) + " snoops of queued blocks");
 }
 
 void snoop_queued(Bench& bench) { queued_snoops(bench, "snoop_queued", false); }
 void snoop_tag_parity(Bench& bench) { queued_snoops(bench, "snoop_tag_parity", true); }
 
 void fence_i(Bench& bench) {
-  bench.use_trace(loop_trace(bench, 16000));
+  const unsigned kRounds = 6;
+  const size_t kLength = 16000;
+  bench.use_trace(loop_trace(bench, 6 * kLength));
   bench.options.mispredict = 0.03;
   bench.options.rename_stall = 0.2;
   bench.options.l2_latency = 24;
@@ -735,28 +790,40 @@ void fence_i(Bench& bench) {
   auto rounds = std::make_shared<unsigned>(0);
   auto busy = std::make_shared<bool>(false);
   auto since = std::make_shared<uint64_t>(0);
-  bench.on_cycle = [&bench, loop, rounds, busy, since] {
-    if (*busy || *rounds >= 6 || bench.now() < *since + 700 || bench.trapped() || bench.finished() ||
+  bench.on_cycle = [&bench, loop, rounds, busy, since, kRounds, kLength] {
+    if (*busy || *rounds >= kRounds || bench.now() < *since + 700 || bench.trapped() || bench.finished() ||
         bench.commit() < 100)
       return;
-    // Even rounds wait for a miss in flight, which the fence.i poisons.
-    if (*rounds % 2 == 0 && bench.l2_outstanding().empty()) return;
+
+    // Even rounds wait for a miss in flight, which the fence.i poisons. The
+    // loop fits in the cache, so when no miss comes on its own the line that
+    // rename needs next is snooped out and its refetch misses. The snoops are
+    // spaced, because each one resyncs and restarts that refetch.
+    if (*rounds % 2 == 0 && bench.l2_outstanding().empty()) {
+      if (bench.now() > *since + 1000 && bench.now() > bench.last_ack_cycle() + 200 && !bench.snoop_busy()) {
+        size_t at = bench.commit();
+        bench.send_snoop(bench.line_of(bench.trace.context_at(at), bench.trace.pc[at]));
+      }
+      return;
+    }
+
     *busy = true;
     bench.rename_hold = true;
     for (uint64_t line : loop) mutate_line(bench, line);
     if (*rounds % 3 == 1 && !bench.snoop_busy()) bench.send_snoop(*loop.begin());
     if (*rounds % 3 == 2) bench.redirect_now();
     bench.note("fence.i round " + std::to_string(*rounds));
-    bench.request_fence_i([&bench, rounds, busy, since] {
+    bench.request_fence_i([&bench, rounds, busy, since, kRounds, kLength] {
       bench.redirect_now();
       bench.rename_hold = false;
       (*rounds)++;
       *busy = false;
       *since = bench.now();
+      if (*rounds == kRounds) bench.end_trace(kLength);
     });
   };
   bench.execute("fence_i");
-  if (*rounds < 5) bench.fail("only " + std::to_string(*rounds) + " fence.i rounds");
+  if (*rounds < kRounds) bench.fail("only " + std::to_string(*rounds) + " fence.i rounds");
 }
 
 void redirect_stages(Bench& bench) {
@@ -799,7 +866,9 @@ void redirect_stages(Bench& bench) {
 }
 
 void reset_traffic(Bench& bench) {
-  bench.use_trace(loop_trace(bench, 24000));
+  const unsigned kResets = 3;
+  const size_t kLength = 24000;
+  bench.use_trace(loop_trace(bench, 3 * kLength));
   bench.options.mispredict = 0.05;
   bench.options.rename_stall = 0.2;
   bench.options.l2_latency = 30;
@@ -809,16 +878,19 @@ void reset_traffic(Bench& bench) {
   uint64_t next = 800;
   while (!bench.done()) {
     bench.cycle();
-    if (resets >= 3 || bench.now() < next || bench.trapped() || bench.finished()) continue;
+    if (bench.finished()) bench.ack_ready = 0.7;
+    if (resets >= kResets || bench.now() < next || bench.trapped() || bench.finished()) continue;
 
-    // A fill must be outstanding and a snoop taken but not acked.
-    if (bench.l2_outstanding().empty()) continue;
+    // A fill must be outstanding and a snoop taken but not acked. The loop
+    // fits in the cache, so the snoop goes to the line rename needs next and
+    // its refetch misses while the ack is held.
     if (!bench.snoop_busy()) {
+      size_t at = bench.commit();
       bench.ack_ready = 0;
-      bench.send_snoop(*std::next(loop.begin(), long(bench.random.range(0, loop.size() - 1))));
+      bench.send_snoop(bench.line_of(bench.trace.context_at(at), bench.trace.pc[at]));
       continue;
     }
-    if (!bench.snoop_open()) continue;
+    if (!bench.snoop_open() || bench.l2_outstanding().empty()) continue;
     bench.note("reset with a fill outstanding and a snoop open");
     bench.ack_ready = 0.7;
     bench.reset(4, [&bench, &loop] {
@@ -843,8 +915,9 @@ void reset_traffic(Bench& bench) {
     if (bench.blocks_taken() != blocks + 2) bench.fail("predictor blocks not taken in the first cycle after reset");
     resets++;
     next = bench.now() + 1500;
+    if (resets == kResets) bench.end_trace(kLength);
   }
-  if (resets < 3) bench.fail("only " + std::to_string(resets) + " resets under traffic");
+  if (resets < kResets) bench.fail("only " + std::to_string(resets) + " resets under traffic");
 }
 
 void empty_block(Bench& bench) {

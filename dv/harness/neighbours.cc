@@ -20,10 +20,10 @@ struct Span {
 void Bench::restart_correct(size_t commit) {
   offered_.clear();
   if (commit >= trace.size()) {
-    mode_ = Mode::kIdle;
+    mode_ = restart_mode_ = Mode::kIdle;
     return;
   }
-  mode_ = Mode::kCorrect;
+  mode_ = restart_mode_ = Mode::kCorrect;
   predict_commit_ = commit;
   predict_start_ = trace.pc[commit];
   predict_context_ = context_now_;
@@ -31,8 +31,8 @@ void Bench::restart_correct(size_t commit) {
 
 void Bench::restart_wrong(uint64_t pc) {
   offered_.clear();
-  mode_ = Mode::kWrong;
-  wrong_pc_ = pc & kVaMask & ~uint64_t(1);
+  mode_ = restart_mode_ = Mode::kWrong;
+  wrong_pc_ = restart_pc_ = pc & kVaMask & ~uint64_t(1);
   predict_context_ = context_now_;
 }
 
@@ -486,6 +486,18 @@ void Bench::insert_entry(size_t at, uint64_t pc, unsigned length, const Special&
   }
   offered_.clear();
   if (mode_ == Mode::kCorrect) predict_start_ = trace.pc[predict_commit_];
+}
+
+void Bench::end_trace(size_t minimum, size_t tail) {
+  size_t walked = std::max({commit_, predict_commit_, leave_commit_});
+  for (const Block& block : live_) walked = std::max(walked, block.cend);
+  for (const Block& block : offered_) walked = std::max(walked, block.cend);
+  size_t at = std::max({minimum, commit_ + tail, walked + 1});
+  if (at >= trace.size()) return;
+  trace.pc.resize(at);
+  trace.length.resize(at);
+  trace.special.erase(trace.special.lower_bound(at), trace.special.end());
+  note("trace ends at commit " + std::to_string(at));
 }
 
 }  // namespace harness

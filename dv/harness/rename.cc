@@ -35,11 +35,13 @@ void Bench::take_uop(const ModelUop& uop, unsigned path, unsigned slot) {
   note("uop " + uop.str());
 
   // Nothing fetched before a snoop's ack, from a line it invalidated, may be
-  // delivered after the ack.
+  // delivered after the ack. A partial marker is decoded from its first
+  // halfword alone, because the rest of the instruction lies past its block.
   if (!stale_uids_.empty() && stale_uids_.count(block.uid) && uop.exc != kExcPageFault &&
       uop.exc != kExcAccessFault) {
+    unsigned bytes = uop.exc == kExcPartial ? 2 : uop.length;
     uint64_t lines[3] = {block.line, line_of(block.context, uop.pc),
-                         line_of(block.context, uop.pc + uop.length - 1)};
+                         line_of(block.context, uop.pc + bytes - 1)};
     for (uint64_t line : lines)
       if (stale_lines_.count({block.uid, line}))
         fail("micro-op " + uop.str() + " delivered after the ack of the snoop of line " + hex(line) +
