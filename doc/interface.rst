@@ -203,10 +203,12 @@ idle cycles, and the answers to successive requests come in request order.
 The fill has no ready and the front end takes every beat. If either beat has
 ``l2_fill_error_i`` set, the line is not installed.
 
-At most one demand miss is outstanding. A snoop is taken when
+At most one demand miss is outstanding. A miss request is held, with the
+same line, until L2 takes it, across redirects and resyncs. A snoop is taken
+when
 ``l2_snoop_ready_o`` is high, which it is not while an earlier snoop waits for
 its ack, so at most one snoop is open at a time. The ack is held until
-``l2_snoop_ack_ready_i``. L2 may send a snoop for any line at any time,
+``l2_snoop_ack_ready_i``, and fetches, misses and fills go on meanwhile. L2 may send a snoop for any line at any time,
 including the line of the outstanding miss. A request that L2 takes after it
 has sent a snoop is answered with the line as it stands after that snoop. L2
 must snoop every write to a line for which it has taken a miss request, even
@@ -670,7 +672,8 @@ the micro-op queue, and raises ``resync_valid_o`` for one cycle with
 - otherwise the start PC of the next block, which is the predicted target of
   a taken block or the next window of a block that is not taken;
 - with nothing taken since the last redirect or resync, the start PC of the
-  oldest block, or the PC the predictor was to send next.
+  oldest block, or the PC of that redirect or resync (0 when no block has
+  been taken since reset).
 
 Resyncs come from a snoop that hits a block the FTQ retains, from fence.i,
 from a breakpoint register write and from the watchdog. The predictor treats
@@ -930,4 +933,8 @@ The simulation models of the RAM macros call the C function
 ``int tk_ram_upset(const char *name, int row, int width)`` before each read.
 A return value of 0 or more flips that bit of the row permanently, which is
 how a testbench injects parity errors. The function is provided by the
-testbench.
+testbench. ``name`` is the hierarchical name of the macro model. The
+instruction cache names its arrays ``g_way[N]`` with ``u_tag`` and ``u_data``
+below them. A tag row holds the tag in bits 29 to 0 and its parity bit
+above. The macros that make up one data row share its row number, and one
+flipped bit in a byte and its parity bit is always caught.
