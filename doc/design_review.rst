@@ -92,7 +92,9 @@ their tests are in the test plan for that unit.
      - timing failure
      - The FTQ presents its two oldest blocks from registers; the miss is
        registered before the enables rise.
-     - FTQ presentation registers in ``tk_ftq``; wake timing not built yet
+     - ``tk_ftq`` drives its issued block straight from the presentation
+       registers, with no logic after them; the wake timing and its timing
+       run come with the path controller and ``make synth``, not built yet
    * - R12
      - An upset in the tag of the way holding L hides L from a snoop, which
        acks while an entry still points at that way.
