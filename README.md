@@ -99,12 +99,14 @@ because the micro-op cache is not built.
   `FORCE_LEGACY`, POWER, FILTER and WDOG are stored but have no effect, and
   their counters and STATUS read 0.
 - Legacy instructions per cycle miss 3.6 on collatz (3.29) and matmul
-  (3.58), although their blocks average more than 3.6 instructions. Stage P
-  of the aligner moves one window per cycle into stage X, so after a group
-  that finishes two short blocks, stage X holds a single block and sends its
-  last instruction alone while windows wait in the fetch buffer. A second
-  window per cycle through stage P would remove these groups; it is not
-  built yet.
+  (3.58). The instruction cache reads one window per cycle, which caps the
+  legacy path at the instructions per block. Collatz runs long phases of
+  one-instruction blocks, and the inner loop of matmul is a block of six
+  instructions and a block of one (3.5 per window). An aligner that moves two
+  windows per cycle, and a deeper stage X queue, were both tried and left
+  collatz at 3.32 at best and matmul at 3.58, because fetch, not the aligner,
+  sets the rate. Meeting the target on these kernels needs two windows per
+  cycle from the instruction cache, which the architecture leaves out.
 - The harness cannot see which blocks read a snooped line before the
   invalidation, and lets off every block of a line that L2 is asked for
   again after the snoop (see doc/test_plan.rst).
