@@ -166,6 +166,9 @@ Known weaknesses
   takes a new request for that line after the snoop, so a block that read
   the old bytes and is not resynced goes unseen when a younger block missed
   on the same line.
+- Only blocks that the FTQ holds when a snoop is taken are treated as
+  possibly holding old bytes. A block taken during the snoop's tag read is
+  not, so an error there would go unseen.
 - Random snoops do not change the line's bytes, so a stale micro-op built
   from the same bytes would still match the model. The ``fence_i`` test
   rewrites the loop's lines and the ``smc-patch`` run rewrites code, which

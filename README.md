@@ -104,7 +104,7 @@ because the micro-op cache is not built.
   one-instruction blocks, and the inner loop of matmul is a block of six
   instructions and a block of one (3.5 per window). An aligner that moves two
   windows per cycle, and a deeper stage X queue, were both tried and left
-  collatz at 3.32 at best and matmul at 3.58, because fetch, not the aligner,
+  collatz at 3.32 at best and matmul at 3.58 (`make test` on trial copies), because fetch, not the aligner,
   sets the rate. Meeting the target on these kernels needs two windows per
   cycle from the instruction cache, which the architecture leaves out.
 - The harness cannot see which blocks read a snooped line before the
