@@ -6,6 +6,7 @@ root=$(cd "$here/../.." && pwd)
 table=$here/mutants.tsv
 units_file=$here/ci_units.txt
 waivers=$here/waivers.tsv
+equivalent=$here/equivalent.tsv
 out=$root/build/mutants
 limit=${MUTANT_TIMEOUT:-1200}
 jobs=${JOBS:-$(nproc)}
@@ -94,14 +95,23 @@ rm -f "$out"/*.status
 printf '%s\n' $ids | xargs -P "$jobs" -I{} "$0" --one {}
 
 # SUMMARY
-killed=0 waived=0 failed=0
+# A survivor listed in equivalent.tsv is proved equal to the design again
+# here, so the list is never taken on trust.
+killed=0 proved=0 waived=0 failed=0
 for id in $ids; do
   status=$(cat "$out/$id.status")
   if [[ $status == killed ]]; then
     killed=$((killed + 1))
+  elif [[ $status == survived ]] && [[ -f $equivalent ]] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$equivalent"; then
+    if "$here/equiv.sh" "$id"; then
+      proved=$((proved + 1))
+    else
+      failed=$((failed + 1))
+    fi
   elif [[ $status == survived ]] && [[ -f $waivers ]] && awk -F'\t' -v id="$id" '$1 == id && $2 != "" { found = 1 } END { exit !found }' "$waivers"; then
     waived=$((waived + 1))
   else
+    echo "mutants: $id $status"
     failed=$((failed + 1))
   fi
 done
@@ -109,5 +119,5 @@ if [[ -f $waivers ]] && (($(grep -c . "$waivers") > 2)); then
   echo "mutants: more than two waivers" >&2
   failed=$((failed + 1))
 fi
-echo "mutants: $killed killed, $waived waived, $failed not killed"
+echo "mutants: $killed killed, $proved proved equal, $waived waived, $failed not killed"
 ((failed == 0))
