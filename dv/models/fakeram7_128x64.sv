@@ -8,36 +8,16 @@ module fakeram7_128x64 (
     output logic [63:0] rd_out
 );
 
-  localparam int unsigned DEPTH = 128;
-  localparam int unsigned WIDTH = 64;
-
-  import "DPI-C" function int tk_ram_upset(
-    input string name,
-    input int    row,
-    input int    width
+  fakeram7_model #(
+      .DEPTH(128),
+      .WIDTH(64)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
   );
-
-  // Contents start unknown, as in silicon.
-  logic [WIDTH-1:0] mem[DEPTH];
-  string name;
-
-  initial name = $sformatf("%m");
-
-  // A write leaves the read port undefined. A read first asks the testbench
-  // whether to flip one bit of the row for good.
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-      rd_out <= 'x;
-    end else if (ce_in) begin
-      automatic int upset = tk_ram_upset(name, int'(addr_in), int'(WIDTH));
-      automatic logic [WIDTH-1:0] flip = '0;
-      if (upset >= 0 && upset < int'(WIDTH)) begin
-        flip[upset] = 1'b1;
-        mem[addr_in] <= mem[addr_in] ^ flip;
-      end
-      rd_out <= mem[addr_in] ^ flip;
-    end
-  end
 
 endmodule
