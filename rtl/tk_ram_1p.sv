@@ -84,7 +84,6 @@ module tk_ram_1p #(
     logic [ROW_TILES-1:0][TILED_W-1:0] rdata_tiles;
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [ROW_SEL_W-1:0] row_sel;
-    logic [ROW_SEL_W-1:0] read_row_q;
 
     assign wdata_tiled = TILED_W'(wdata_i);
     assign macro_addr  = addr_i[MACRO_ADDR_W-1:0];
@@ -147,10 +146,20 @@ module tk_ram_1p #(
     // READ ROW SELECT
     // The macros register their own output, so only the row tile of the last
     // read needs a flop here.
-    always_ff @(posedge clk_i) begin
-      if (en_i && !we_i) begin
-        read_row_q <= row_sel;
+    logic [TILED_W-1:0] read_tile;
+
+    if (ROW_TILES > 1) begin : g_read_rows
+      logic [ROW_SEL_W-1:0] read_row_q;
+
+      always_ff @(posedge clk_i) begin
+        if (en_i && !we_i) begin
+          read_row_q <= row_sel;
+        end
       end
+
+      assign read_tile = rdata_tiles[read_row_q];
+    end else begin : g_read_one
+      assign read_tile = rdata_tiles[0];
     end
 
     if (TILED_W > WIDTH) begin : g_pad
@@ -158,10 +167,10 @@ module tk_ram_1p #(
       /* verilator lint_off UNUSEDSIGNAL */
       (* unused *) logic [TILED_W-WIDTH-1:0] unused_pad;
       /* verilator lint_on UNUSEDSIGNAL */
-      assign unused_pad = rdata_tiles[read_row_q][TILED_W-1:WIDTH];
+      assign unused_pad = read_tile[TILED_W-1:WIDTH];
     end
 
-    assign rdata_o = rdata_tiles[read_row_q][WIDTH-1:0];
+    assign rdata_o = read_tile[WIDTH-1:0];
 
   end
 
