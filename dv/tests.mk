@@ -77,7 +77,8 @@ DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_bound
 	itlb_fault:pages straddle_fault:pages fill_error:straddle parity_tag:straddle \
 	parity_data:straddle snoop_miss:straddle snoop_queued:straddle snoop_tag_parity:straddle \
 	fence_i:straddle redirect_stages:straddle reset_traffic:straddle empty_block:straddle \
-	partial_taken:straddle context_switch:context reg_access:straddle random_init:straddle
+	partial_taken:straddle context_switch:context reg_access:straddle random_init:straddle \
+	decode_sweep:sweep
 
 directed_name = $(word 1,$(subst :, ,$(1)))
 directed_program = $(HARNESS_CASES)/$(word 2,$(subst :, ,$(1))).elf

@@ -158,6 +158,7 @@ class Bench {
   std::function<void(Block&)> on_block;
   std::function<void(const ModelUop&, const Block&, bool correct)> on_uop;
   std::function<int(const char* name, int row, int width)> upset_hook;
+  std::function<uint64_t()> wrong_path_target;  // replaces the random target of a misprediction
 
   uint64_t now() const { return cycle_; }
   size_t commit() const { return commit_; }

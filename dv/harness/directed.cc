@@ -4,6 +4,7 @@
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
+#include <iterator>
 #include <memory>
 #include <set>
 
@@ -1142,6 +1143,163 @@ void random_init(Bench& bench) {
   bench.execute("random_init");
 }
 
+// DECODE SWEEP
+// The program holds a region that is never executed. Wrong-path blocks are
+// aimed into it, so that every encoding there reaches rename as wrong-path
+// micro-ops, which are compared with the model like any other.
+constexpr uint32_t kMajorOpcodes[] = {0x03, 0x07, 0x0f, 0x13, 0x17, 0x1b, 0x23, 0x27, 0x2f, 0x33, 0x37,
+                                      0x3b, 0x43, 0x47, 0x4b, 0x4f, 0x53, 0x63, 0x67, 0x6f, 0x73};
+constexpr uint64_t kSweepSeed = 0x5eed;
+constexpr uint64_t kMinimumWrongPath = 20000;
+constexpr uint64_t kMinimumIllegal = 2000;
+constexpr uint64_t kSweepCycles = 400000;
+
+// A third of the words are fully random, a third keep a major opcode of
+// RV64GC, and a third are legal instructions with one bit flipped.
+uint32_t random_word(Random& random) {
+  auto major = [&random] {
+    return (uint32_t(random.bits()) & ~uint32_t(0x7f)) |
+           kMajorOpcodes[random.range(0, std::size(kMajorOpcodes) - 1)];
+  };
+  switch (random.range(0, 2)) {
+    case 0:
+      return uint32_t(random.bits()) | 3;
+    case 1:
+      return major();
+    default: {
+      uint32_t legal = major();
+      while (Model::decode_one(legal, 0).exc != kExcNone) legal = major();
+      return legal ^ (uint32_t(1) << random.range(2, 31));
+    }
+  }
+}
+
+// Halfwords never have both low bits set, so they stay 16-bit instructions.
+uint16_t random_halfword(Random& random) {
+  while (true) {
+    uint16_t raw = uint16_t(random.bits());
+    if ((raw & 3) == 3) continue;
+    if (random.chance(0.5)) return raw;
+    uint32_t expanded = 0;
+    if (model_expand(raw, expanded)) return uint16_t(raw ^ (1u << random.range(2, 15)));
+  }
+}
+
+struct Sweep {
+  uint64_t begin = 0;
+  uint64_t end = 0;
+  std::vector<bool> pending;  // by halfword, an encoding not yet delivered
+  size_t remaining = 0;
+  size_t frontier = 0;
+  uint64_t wrong_path = 0;
+  uint64_t illegal = 0;
+  uint64_t region = 0;
+  std::set<unsigned> block_kinds;  // start halfword times 2 plus taken
+
+  bool inside(uint64_t pc) const { return pc >= begin && pc < end; }
+  void cover(uint64_t pc) {
+    if (!inside(pc) || !pending[(pc - begin) / 2]) return;
+    pending[(pc - begin) / 2] = false;
+    remaining--;
+  }
+  bool complete() const {
+    return remaining == 0 && wrong_path >= kMinimumWrongPath && illegal >= kMinimumIllegal &&
+           block_kinds.size() == 32;
+  }
+};
+
+void decode_sweep(Bench& bench) {
+  Symbols symbols = load_symbols(bench);
+  auto sweep = std::make_shared<Sweep>();
+  sweep->begin = symbol(bench, symbols, "sweep_begin");
+  sweep->end = symbol(bench, symbols, "sweep_end");
+  uint64_t words = symbol(bench, symbols, "sweep_random_words");
+  uint64_t halfwords = symbol(bench, symbols, "sweep_random_halfwords");
+  if (!(sweep->begin < words && words < halfwords && halfwords < sweep->end))
+    bench.fail("sweep symbols out of order");
+
+  // RANDOM ENCODINGS
+  // A fixed seed keeps the encodings the same in every run.
+  Random encodings(kSweepSeed);
+  for (uint64_t address = words; address < halfwords; address += 4) {
+    uint32_t raw = random_word(encodings);
+    bench.memory.write(address, {uint8_t(raw), uint8_t(raw >> 8), uint8_t(raw >> 16), uint8_t(raw >> 24)});
+  }
+  for (uint64_t address = halfwords; address < sweep->end; address += 2) {
+    uint16_t raw = random_halfword(encodings);
+    bench.memory.write(address, {uint8_t(raw), uint8_t(raw >> 8)});
+  }
+
+  // ENCODINGS TO DELIVER
+  // Canonical nops are eliminated and never show their own PC.
+  sweep->pending.assign((sweep->end - sweep->begin) / 2, false);
+  for (uint64_t pc = sweep->begin; pc < sweep->end;) {
+    uint16_t low = bench.memory.halfword(pc);
+    unsigned length = model_length(low);
+    uint32_t raw = length == 2 ? low : low | uint32_t(bench.memory.halfword(pc + 2)) << 16;
+    if (!model_canonical_nop(raw, length)) {
+      sweep->pending[(pc - sweep->begin) / 2] = true;
+      sweep->remaining++;
+    }
+    pc += length;
+  }
+  size_t encodings_total = sweep->remaining;
+
+  // TRAFFIC
+  // Half of the targets are the lowest encoding not yet delivered, so that
+  // the sweep finishes, and half are random halfwords, so that blocks start
+  // at every halfword and decode from inside 32-bit encodings as well.
+  bench.use_trace(loop_trace(bench, 200000));
+  bench.options.mispredict = 0.5;
+  bench.options.rename_stall = 0.1;
+  bench.redirect_delay = 24;
+  bench.wrong_path_target = [&bench, sweep] {
+    if (bench.random.chance(0.5)) {
+      while (sweep->frontier < sweep->pending.size() && !sweep->pending[sweep->frontier]) sweep->frontier++;
+      if (sweep->frontier < sweep->pending.size()) return sweep->begin + 2 * sweep->frontier;
+    }
+    return sweep->begin + 2 * bench.random.range(0, sweep->pending.size() - 1);
+  };
+  bench.on_block = [sweep](Block& block) {
+    if (!block.correct && sweep->inside(block.start_pc))
+      sweep->block_kinds.insert(unsigned((block.start_pc >> 1) & 15) * 2 + block.taken);
+  };
+  bench.on_uop = [&bench, sweep](const ModelUop& uop, const Block&, bool correct) {
+    if (correct) return;
+    sweep->wrong_path++;
+    if (uop.exc == kExcIllegal) sweep->illegal++;
+    if (uop.exc != kExcNone && uop.exc != kExcIllegal) return;
+    if (sweep->inside(uop.pc)) sweep->region++;
+    sweep->cover(uop.pc);
+    if (uop.fuse) sweep->cover(uop.pc + model_length(bench.memory.halfword(uop.pc)));
+  };
+  auto ended = std::make_shared<bool>(false);
+  bench.on_cycle = [&bench, sweep, ended] {
+    if (*ended || (!sweep->complete() && bench.now() < kSweepCycles)) return;
+    bench.end_trace(0, 200);
+    *ended = true;
+  };
+  bench.execute("decode_sweep");
+
+  std::printf("decode_sweep: %" PRIu64 " wrong-path micro-ops compared, %" PRIu64 " from the region, %" PRIu64
+              " illegal, %zu of %zu encodings delivered, %zu of 32 block kinds\n",
+              sweep->wrong_path, sweep->region, sweep->illegal, encodings_total - sweep->remaining,
+              encodings_total, sweep->block_kinds.size());
+  if (sweep->remaining) {
+    size_t first = 0;
+    while (!sweep->pending[first]) first++;
+    bench.fail(std::to_string(sweep->remaining) + " encodings never delivered, the first at " +
+               hex(sweep->begin + 2 * first));
+  }
+  if (sweep->wrong_path < kMinimumWrongPath)
+    bench.fail("only " + std::to_string(sweep->wrong_path) + " wrong-path micro-ops compared");
+  if (sweep->illegal < kMinimumIllegal)
+    bench.fail("only " + std::to_string(sweep->illegal) + " illegal-instruction micro-ops");
+  if (sweep->block_kinds.size() < 32)
+    bench.fail("blocks into the region started at only " + std::to_string(sweep->block_kinds.size()) +
+               " of the 32 pairs of start halfword and taken");
+}
+
 struct Test {
   const char* name;
   void (*body)(Bench&);
@@ -1172,6 +1330,7 @@ const Test kTests[] = {
     {"context_switch", context_switch},
     {"reg_access", reg_access},
     {"random_init", random_init},
+    {"decode_sweep", decode_sweep},
 };
 
 }  // namespace

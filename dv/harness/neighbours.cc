@@ -43,7 +43,9 @@ void Bench::fill_predictor() {
 uint64_t Bench::wrong_target(uint64_t near, uint64_t avoid_a, uint64_t avoid_b) {
   for (int attempt = 0; attempt < 64; attempt++) {
     uint64_t target;
-    if (random.chance(0.6)) {
+    if (wrong_path_target) {
+      target = wrong_path_target();
+    } else if (random.chance(0.6)) {
       uint64_t low = near > exec_low_ + 1024 ? near - 1024 : exec_low_;
       uint64_t high = std::min(near + 1024, exec_high_ - 2);
       if (high < low) high = low;
