@@ -110,6 +110,10 @@ Directed tests
      - a redirect with a new ASID and translation enable
    * - ``reg_access``
      - every register, illegal and misaligned addresses, read-only writes
+   * - ``decode_sweep``
+     - every compressed encoding, every RV64GC form, reserved and illegal
+       32-bit encodings and seeded random words, fetched on the wrong path
+       and compared field by field with the model
    * - ``random_init``
      - a random start state, compared with a second instance started from
        another random state
