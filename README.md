@@ -82,7 +82,7 @@ planted mispredictions, over the whole program, against the 3.6 target.
 | sort | 48,415 | 3.82 | met |
 | strings | 54,704 | 3.86 | met |
 
-`make test` passes its 48 top-level runs, the aligner testbench and the
+`make test` passes its 49 top-level runs, the aligner testbench and the
 reference model's self-check at SEED=11, in Verilator and in the four-state
 simulator (`make sim4`). `make lint` and `make elab` pass. `make model`
 checks the two protocol models (1,677,030 and 811,861 states, both under a
