@@ -55,7 +55,9 @@ build/tk_harness --elf sw/loops/crc32.elf --commits build/sw/crc32.commits --uoc
 ```
 
 `.ci/run` installs what it needs and runs lint, test, elab and the mutants of
-the units whose tests pass. The tools that run each step are listed in
+the units whose tests pass. It took about 23 minutes on 8 cores, most of it
+the mutants, each of which runs the whole top-level suite. That is longer
+than the ten minutes CI aims at. The tools that run each step are listed in
 [tools/README.rst](tools/README.rst).
 
 The architectural instruction order comes from QEMU user mode, not Spike,
@@ -84,7 +86,9 @@ planted mispredictions, over the whole program, against the 3.6 target.
 
 `make test` passes its 49 top-level runs, the aligner testbench and the
 reference model's self-check at SEED=11, in Verilator and in the four-state
-simulator (`make sim4`). `make lint` and `make elab` pass. `make model`
+simulator (`make sim4`), and the top-level runs pass at SEED=1 to 4 as well.
+`make mutants` kills 19 of the 22 mutants of the legacy units and proves the
+other three equal to the design. `make lint` and `make elab` pass. `make model`
 checks the two protocol models (1,677,030 and 811,861 states, both under a
 minute).
 
