@@ -26,9 +26,9 @@ harness: $(HARNESS)
 # DIRECTED PROGRAMS
 CASE_SOURCES := $(wildcard dv/tests/cases/*.S)
 CASE_PROGRAMS := $(CASE_SOURCES:dv/tests/cases/%.S=$(HARNESS_CASES)/%.elf)
-CASE_CFLAGS := -march=rv64gc -mabi=lp64d -nostdlib -nostartfiles -static -Wl,--no-warn-rwx-segments
+CASE_CFLAGS := -march=rv64gc -mabi=lp64d -nostdlib -nostartfiles -static -Wl,--no-warn-rwx-segments -Wa,-Idv/tests/cases
 
-$(HARNESS_CASES)/%.elf: dv/tests/cases/%.S dv/tests/cases/cases.ld
+$(HARNESS_CASES)/%.elf: dv/tests/cases/%.S dv/tests/cases/cases.ld dv/tests/cases/macros.inc
 	@mkdir -p $(@D)
 	$(SW_CC) $(CASE_CFLAGS) -T dv/tests/cases/cases.ld -o $@ $<
 

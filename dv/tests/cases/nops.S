@@ -1,15 +1,4 @@
-	.macro W insn:vararg
-	.option push
-	.option norvc
-	\insn
-	.option pop
-	.endm
-
-	.macro FILL count
-	.rept	\count
-	c.addi	a0, 1
-	.endr
-	.endm
+	.include "macros.inc"
 
 	.text
 	.globl _start

@@ -1,9 +1,4 @@
-	.macro W insn:vararg
-	.option push
-	.option norvc
-	\insn
-	.option pop
-	.endm
+	.include "macros.inc"
 
 	.text
 	.globl _start
