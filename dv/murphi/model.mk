@@ -28,8 +28,8 @@ model: $(MURPHI_CHECKERS)
 	for m in $(MURPHI_MODELS); do \
 	  log=$(MURPHI_BUILD_DIR)/$$m.log; \
 	  start=$$(date +%s); \
-	  timeout $(MURPHI_TIMEOUT) $(MURPHI_BUILD_DIR)/$$m > $$log 2>&1; \
-	  rc=$$?; \
+	  rc=0; \
+	  timeout $(MURPHI_TIMEOUT) $(MURPHI_BUILD_DIR)/$$m > $$log 2>&1 || rc=$$?; \
 	  wall=$$(( $$(date +%s) - start )); \
 	  explored=$$(grep -E '[0-9]+ states, [0-9]+ rules fired' $$log | tail -n 1 | sed 's/^[[:space:]]*//'); \
 	  if [ $$rc -eq 124 ]; then \
@@ -48,8 +48,8 @@ model-faults: $(MURPHI_VARIANT_CHECKERS)
 	@status=0; \
 	for v in $(MURPHI_VARIANTS); do \
 	  log=$(MURPHI_BUILD_DIR)/faults/$$v.log; \
-	  timeout $(MURPHI_TIMEOUT) $(MURPHI_BUILD_DIR)/faults/$$v > $$log 2>&1; \
-	  rc=$$?; \
+	  rc=0; \
+	  timeout $(MURPHI_TIMEOUT) $(MURPHI_BUILD_DIR)/faults/$$v > $$log 2>&1 || rc=$$?; \
 	  found=$$(grep -m 1 -E 'Assertion failed|invariant .* failed|violated|deadlock' $$log | sed 's/^[[:space:]]*//'); \
 	  if [ $$rc -eq 124 ]; then \
 	    echo "$$v: FAIL, no result within $(MURPHI_TIMEOUT) s"; status=1; \
