@@ -376,8 +376,8 @@ void Bench::l2_update() {
     // that uses the line, a straddler's first halfword included, is let off,
     // because the testbench cannot see which of them read the cache before
     // the invalidation.
+    if (snoop_open_ && fill.line == snoop_line_) snoop_candidates_.clear();
     for (const Block& block : live_) {
-      if (snoop_open_ && fill.line == snoop_line_) snoop_candidates_.erase(block.uid);
       if (stale_lines_.erase({block.uid, fill.line})) {
         bool other = false;
         for (const auto& entry : stale_lines_) other |= entry.first == block.uid;
