@@ -98,3 +98,123 @@ Snoop check
 The instruction cache sends the snooped line to the FTQ for one cycle. The
 FTQ answers in the next cycle and, on a hit, resyncs in that same cycle. The
 cache acks the snoop after the answer.
+
+Micro-op cache path
+-------------------
+
+The FTQ presents its two oldest unissued blocks from registers. Stage U1 in
+the path controller matches both against the micro-op cache tags in one
+cycle, chooses each block's path and writes the block either into the
+micro-op cache's read queue or into the legacy issue queue. Both queues are
+registers, so the instruction cache and the data banks start from flops.
+
+.. code-block:: text
+
+   FTQ slots ─► U1 (tags) ─┬─► read queue ─► U2 bank read ─► U3 data ─► U4 packer ─┐
+                           │                                                       ├─► write order ─► queue
+                           └─► legacy queue ─► I1 I2 ─► P X ─► D1 D2 ──────────────┤
+                                                  │                                │
+                              in-flight table ◄───┘      build buffer ◄────────────┘
+
+Path choice
+~~~~~~~~~~~
+
+U1 takes block 0, or blocks 0 and 1, from the FTQ slots when their queues
+have room. The controller is in stream or legacy mode, and each block is
+decided in order with the mode left by the block before it.
+
+- A block is *eligible* when ``UOC_EN`` is set, legacy mode is not forced,
+  and the block is neither legacy-only nor faulted.
+- In stream mode an eligible block that hits goes to the micro-op cache.
+  Any other block goes to the legacy path and sets legacy mode.
+- In legacy mode an eligible block that is not sequential (a taken target or
+  the first block after a flush) is probed. A hit sends it to the micro-op
+  cache and sets stream mode. Every other block goes to the legacy path.
+- When block 0 goes to the legacy path, block 1 waits for the next cycle.
+
+Block 0's carry-in is the carry-out of the last block sent to the micro-op
+cache when block 0 is sequential and stream mode holds, and 0 otherwise.
+Block 1 is matched with carry-in ``!taken0 && carry_out0`` from block 0's hit.
+A sequential block sent to the legacy path right behind a block sent to the
+micro-op cache gets ``after_uoc``, and with it that block's dangling halfword
+and icache pointer when it has one (``uoc_carry``). The aligner takes that
+halfword as its carry. The dangling halfword is held in the tag flops beside
+the carry-out flag, not in the data line, so that U1 hands it over in the
+same cycle without waiting for a data read.
+
+A build's write slot is granted in a cycle in which U1 takes no block. U1
+grants at once when it has nothing to take, and otherwise after the request
+has waited ``BUILD_WAIT_MAX`` cycles.
+
+Write order
+~~~~~~~~~~~
+
+U1 records the path of every block by sequence number. The controller keeps
+the sequence number of the oldest unwritten block and accepts a group only
+from the path that owns it. A group is a set of micro-ops with the number of
+blocks that end in it. The decoder's group ends at most two blocks and the
+packer's at most six. The aligner never puts blocks whose sequence numbers
+are not consecutive into one group, and neither does the packer, so a group
+never spans a block of the other path. A group with no micro-op (an empty
+block) is accepted without a write. After a flush the oldest unwritten block
+is the FTQ's next sequence number.
+
+Micro-op cache
+~~~~~~~~~~~~~~
+
+``tk_uop_cache`` holds the tags in flops, two data banks behind
+``tk_ram_1p``, the packer, the build buffer and the reuse filter.
+
+- Set index is ``VA[5+log2(SETS)-1:5]``. A way's bank is ``way[0]`` and its
+  row is ``set * ceil(WAYS/2) + way/2``. An entry's line k prefers bank
+  ``set[0] ^ k[0]``.
+- Each way holds a valid bit, the key, the carry-in bit, the entry's head way
+  and line number, the line count, the carry-out flag and dangling halfword,
+  and the inclusion pointers (icache set and way, and for a carry-in entry
+  whose straddler began in another line, that line's set and way).
+- A lookup hits on a valid head way whose key and carry-in match and whose
+  lines are all valid.
+- Every invalidation takes one cycle and removes whole entries: an eviction
+  notice by pointer, sfence.vma by ASID or all, fence.i by flash clear, and
+  the victim of an allocation.
+- A read request stays *pinned* until its last line has been read from its
+  bank. An allocation never takes a pinned way.
+- U2 reads up to one line per bank per cycle, in block order, across the
+  queued requests. A build's line write takes its bank ahead of a read. U3
+  registers the data and U4 packs it into groups of up to six micro-ops,
+  with each micro-op's ``seq`` set to its block and ``path`` to 1. An empty
+  block's line is read like any other and leaves the packer as a group of
+  its own with no micro-op.
+
+Build
+~~~~~
+
+U1 reports every block it sends to the legacy path. The build keeps one row
+per FTQ index (the *in-flight table*) with the block's key, taken flag,
+ASID, pointers, dangling-halfword candidate and a not-to-build mark. The
+instruction cache's window output fills in the pointers and halfword 15. An
+eviction notice marks every row whose pointers it names, and sfence.vma
+every row of its ASID. Because a window leaves the instruction cache one
+cycle after its I2, the window is also compared with the notice of the cycle
+before. A carry-in block inherits the mark of the block before it, whose
+line supplied the straddler's first halfword.
+
+A block is a build candidate when ``UOC_EN`` is set, its reuse filter bit was
+set when U1 sent it (or ``FILTER_EN`` is clear), it is not legacy-only, it has
+no fault and builds are not stopped by sfence.vma. The build buffer captures
+the micro-ops of one candidate block as the queue accepts them, from its first
+micro-op to the decoder's done report. Its carry-in is taken from the first
+micro-op's PC (a straddler lies in the previous window). Its carry-out is set
+when the block is not taken and its micro-ops stop at halfword 14, or it has
+none and ends at halfword 15.
+
+The build then asks for its write slot. In the granted cycle it compares its
+key with the set's valid tags and drops a duplicate, allocates its ways
+(invalid ways first, never a pinned way, at most ``min(3, WAYS)`` ways for
+entries of one window) and invalidates the victims' whole entries. It writes
+its lines one per cycle and sets the tags valid in the cycle after the last
+write. An invalidation that hits the build's pointers or ASID in any of
+these cycles cancels it. The build aborts on any micro-op with an exception,
+more lines than ``min(3, WAYS)``, a mark in the in-flight table, fence.i, a
+breakpoint register write, sfence.vma, and a flush before the block's done
+report. A complete build survives a flush.

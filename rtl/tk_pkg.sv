@@ -47,6 +47,22 @@ package tk_pkg;
   localparam int unsigned IMM_W = 32;
   localparam int unsigned REG_W = 5;
 
+  // MICRO-OP CACHE
+  // Set and way fields are sized for the largest build (64 sets, 8 ways).
+  // Smaller builds leave their upper bits zero.
+  localparam int unsigned UC_SETS = 32;
+  localparam int unsigned UC_WAYS = 8;
+  localparam int unsigned UC_SET_W = 6;
+  localparam int unsigned UC_WAY_W = 3;
+  localparam int unsigned UC_LINE_UOPS = 6;
+  localparam int unsigned UC_MAX_LINES = 3;
+  localparam int unsigned UC_LINE_COUNT_W = 2;  // lines of an entry, 1 to 3
+  localparam int unsigned UC_UOP_COUNT_W = 3;  // micro-ops of a line, 0 to 6
+  localparam int unsigned UC_FILTER_ENTRIES = 512;
+  localparam int unsigned UC_READ_DEPTH = 4;  // read requests queued behind U1
+  localparam int unsigned PACK_DONE_W = 3;  // blocks ending in one packer group, 0 to 6
+  localparam int unsigned BUILD_WAIT_MAX = 4;  // cycles a build waits before U1 is held
+
   // REGISTER BLOCK
   localparam int unsigned REG_ADDR_W = 12;
   localparam int unsigned REG_DATA_W = 64;
@@ -327,7 +343,13 @@ package tk_pkg;
     va_t next_pc;  // predicted target when taken
   } pred_block_t;
 
-  // FETCH REQUEST (FTQ to instruction cache)
+  // INSTRUCTION CACHE POINTER
+  typedef struct packed {
+    logic [IC_SET_W-1:0] set;
+    logic [IC_WAY_W-1:0] way;
+  } ic_ptr_t;
+
+  // FETCH REQUEST (FTQ to U1, U1 to instruction cache)
   typedef struct packed {
     seq_t seq;
     va_window_t va_window;
@@ -341,13 +363,13 @@ package tk_pkg;
     logic legacy_only;
     asid_t asid;
     logic xlate;
+    // Set by U1 on a sequential block sent to the legacy path right behind a
+    // block sent to the micro-op cache, whose dangling halfword it carries.
+    logic after_uoc;
+    logic uoc_carry;  // that block left a dangling first halfword
+    logic [15:0] uoc_carry_bits;
+    ic_ptr_t uoc_carry_ptr;  // icache line the halfword was built from
   } fetch_t;
-
-  // INSTRUCTION CACHE POINTER
-  typedef struct packed {
-    logic [IC_SET_W-1:0] set;
-    logic [IC_WAY_W-1:0] way;
-  } ic_ptr_t;
 
   // FETCHED WINDOW (instruction cache to aligner)
   typedef struct packed {
@@ -380,6 +402,43 @@ package tk_pkg;
     logic last;  // last slot of its block
     seq_t seq;
   } slot_t;
+
+  // MICRO-OP CACHE KEY
+  // Carry-in completes the key and is matched beside it.
+  typedef struct packed {
+    va_window_t window;
+    asid_t asid;
+    logic xlate;
+    halfword_t start_hw;
+    halfword_t end_hw;
+  } uc_key_t;
+
+  typedef logic [UC_SET_W-1:0] uc_set_t;
+  typedef logic [UC_WAY_W-1:0] uc_way_t;
+
+  // U1 HIT (tags to path controller)
+  typedef struct packed {
+    logic [UC_LINE_COUNT_W-1:0] lines;  // 1 to 3
+    uc_way_t [UC_MAX_LINES-1:0] way;  // line 0 in the lowest field
+    logic carry_out;  // the block ends on a dangling first halfword
+    logic [15:0] carry_bits;
+    ic_ptr_t ptr;  // icache line of the block's window
+  } uc_hit_t;
+
+  // READ REQUEST (U1 to the data banks)
+  typedef struct packed {
+    seq_t seq;
+    uc_set_t set;
+    logic [UC_LINE_COUNT_W-1:0] lines;
+    uc_way_t [UC_MAX_LINES-1:0] way;
+  } uc_read_t;
+
+  // DATA LINE (one row of a data bank)
+  typedef struct packed {
+    logic [UC_UOP_COUNT_W-1:0] count;  // 0 only for the line of an empty block
+    logic last;  // last line of its entry
+    uop_t [UC_LINE_UOPS-1:0] uop;  // slot 0 first, seq and path rewritten on delivery
+  } uc_line_t;
 
   // QUEUE DELIVERY REPORT (queue to FTQ)
   typedef struct packed {
