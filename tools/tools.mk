@@ -9,3 +9,21 @@ ELAB = gatesyn lint --top $(TOP) --rules chip --no-latches --threads $(JOBS) \
 # FOUR-STATE SIMULATION
 # Takes the same options and C++ harnesses as Verilator.
 SIM4_VERILATOR = poppy verilate
+
+# SYNTHESIS
+# gatesyn runs tools/synth.tcl with the settings of syn/synth.mk.
+SYNTH = SYN_TOP='$(TOP)' \
+  SYN_DIR='$(SYN_DIR)' \
+  SYN_RTL='$(RTL_SOURCES)' \
+  SYN_INCLUDE='$(SYN_INCLUDE)' \
+  SYN_SDC='$(SYN_SDC)' \
+  SYN_RESET='$(SYN_RESET)' \
+  SYN_CELL_LIBS='$(SYN_CELL_LIBS)' \
+  SYN_MACRO_LIBS='$(SYN_MACRO_LIBS)' \
+  SYN_DONT_USE='$(SYN_DONT_USE)' \
+  SYN_PATH_MARGIN='$(SYN_PATH_MARGIN)' \
+  SYN_EFFORT='$(SYN_EFFORT)' \
+  SYN_THREADS='$(JOBS)' \
+  SYN_REPORT_PATHS='$(SYN_REPORT_PATHS)' \
+  SYN_REPORT_ENDPOINTS='$(SYN_REPORT_ENDPOINTS)' \
+  gatesyn tools/synth.tcl
