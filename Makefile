@@ -30,6 +30,7 @@ $(shell mkdir -p $(BUILD))
 -include dv/tests.mk
 -include dv/aligner/aligner.mk
 -include dv/murphi/model.mk
+include syn/synth.mk
 include tools/tools.mk
 
 define missing_fragment
@@ -89,8 +90,16 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(ELAB) 2>&1 | tee $(BUILD)/elab/elab.log
 
+# SYNTHESIS
+# Synthesis at the slow corner, then a summary of its timing and area reports.
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set, so the cell libraries cannot be found" >&2; exit 1; }
+	mkdir -p $(SYN_DIR)
+	$(SYNTH) 2>&1 | tee $(SYN_DIR)/synth.log
+	python3 syn/timing_summary.py $(SYN_DIR)
+
 # NOT BUILT YET
-coverage formal synth pnr:
+coverage formal pnr:
 	@echo "$@: not built yet" >&2
 	@exit 1
 
