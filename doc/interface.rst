@@ -11,10 +11,6 @@ This document states what is seen at the ports and registers of
 ``tk_frontend``. The testbench and the reference model are written from it
 alone. Where it and the RTL disagree, this document decides which is fixed.
 
-The micro-op cache and the path controller are described here as they will
-be built. Until they land, every block is delivered by the legacy path and
-the registers that belong to them read as stated in `Registers`_.
-
 Clock and reset
 ---------------
 
@@ -884,8 +880,11 @@ and installs nothing. Nothing after that block is delivered until a redirect.
 Micro-op cache and path controller
 ----------------------------------
 
-These rules bind the units that are not built yet. They are stated here so
-that the model and tests follow one specification.
+The micro-op cache holds micro-ops built from blocks that the legacy path
+delivered, and the path controller sends each block to exactly one of the two
+paths. Which blocks hit depends on timing (a build finishes some cycles after
+its block is delivered), so a testbench checks the stream and the rules
+below, not the path of each block.
 
 - An entry is keyed by window, ASID, translation enable, start halfword, end
   halfword and carry-in. A lookup hits only on an exact key match. The
@@ -919,12 +918,62 @@ that the model and tests follow one specification.
 - An sfence.vma marks blocks from I2 to the commit by ASID. Until the next
   redirect the build buffer drops its waiting build and every build it
   completes, rather than holding them.
-- The data RAMs are gated only with no miss open, a poisoned one included,
-  and every fill write raises their enables.
-- The watchdog counts cycles in which rename is ready, the FTQ holds a
-  block not yet delivered and nothing is delivered. At LIMIT it resyncs and
-  forces legacy mode for FORCE blocks, then returns to normal, and counts the
-  trip.
+- A block is never delivered from the micro-op cache when ``UOC_EN`` is
+  clear, when ``FORCE_LEGACY`` is set or the watchdog forces legacy mode,
+  when the block is legacy-only, or when its translation faults. With
+  ``UOC_EN`` clear nothing is built.
+- In stream mode every block is looked up, and a miss sends that block and
+  the blocks after it to the legacy path. In legacy mode a block is looked up
+  only when it is not sequential (a taken target, or the first block after a
+  redirect or resync), and a hit switches back to stream mode.
+- A block is built only when its reuse filter bit was already set when it was
+  sent to the legacy path, so a block is built on its second legacy fetch at
+  the earliest. The filter has 512 one-bit entries indexed by a hash of ASID,
+  window and start halfword, and is cleared after every ``INTERVAL`` blocks
+  sent to the legacy path. With ``FILTER_EN`` clear every legacy block is a
+  build candidate.
+- A block with an exception micro-op, a breakpoint, or more micro-ops than
+  fit in three lines is never built.
+
+Counters
+~~~~~~~~
+
+``CNT_UOC_LOOKUPS`` counts blocks whose tags were matched to choose their
+path, and ``CNT_UOC_HITS`` those that hit and went to the micro-op cache.
+``CNT_UOC_BUILDS`` counts entries that became valid. ``CNT_UOC_ABORTS``
+counts builds that captured a block and did not make an entry, a dropped
+duplicate included. ``CNT_IC_DATA_READS`` counts instruction cache data
+array reads made for fetches. ``STATUS`` [0] is set while the path controller
+is in stream mode.
+
+Gating and wake
+~~~~~~~~~~~~~~~
+
+The path controller counts cycles in which it sends a block to the micro-op
+cache in stream mode. The count saturates at 255, and a block sent to the
+legacy path or a flush restarts it. With ``GATE_EN`` set, once the count has
+reached ``SLEEP_AFTER``, with no miss open (a poisoned one included), no fill
+write and nothing in the legacy path, the instruction cache data RAMs, the
+aligner and the decoder are gated. ``SLEEP_AFTER`` 0 gates whenever the legacy
+path is empty. The tags stay on for snoops and fills, and every fill write
+enables the data RAMs in its own cycle. A block sent to the legacy path wakes
+them: the enables rise in the next cycle, and the instruction cache read of
+that block starts no later than ``1 + WAKE_CYCLES`` cycles after the cycle in
+which it was sent, and so at most 4 cycles after it. ``STATUS`` [1] and
+``CNT_GATED_CYCLES`` show the gated cycles. Gating changes no micro-op.
+
+Watchdog
+~~~~~~~~
+
+The watchdog counts cycles in which ``uop_ready_i`` is high, the FTQ holds a
+block not yet delivered and rename takes nothing. A cycle in which rename
+takes a micro-op clears the count. In the cycle after the count reaches
+``LIMIT`` the watchdog counts a trip in ``CNT_WDOG_TRIPS`` and requests a
+resync, and the next ``FORCE`` blocks after that resync go to the legacy path
+(``STATUS`` [2] meanwhile). It then returns to normal. The watchdog trips in
+legacy mode too, so a hang of the legacy path is reported and not masked.
+``LIMIT`` 0 turns the watchdog off, and ``FORCE`` 0 resyncs without forcing
+legacy mode.
 
 Verification hooks
 ------------------
