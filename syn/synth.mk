@@ -21,9 +21,10 @@ SYN_INCLUDE = rtl
 SYN_DIR = $(BUILD)/synth
 
 # BUILD
-# Synthesis aims 5% inside every register-to-register path, to leave room for
-# what placement and the clock tree lose.
-SYN_PATH_MARGIN = 0.05
+# Synthesis aims 10% inside every register-to-register path. Its own layout
+# estimate is a few percent kinder than the timing report, and placement and
+# the clock tree lose more.
+SYN_PATH_MARGIN = 0.10
 SYN_EFFORT = medium
 SYN_REPORT_PATHS = 50
 SYN_REPORT_ENDPOINTS = 2000
