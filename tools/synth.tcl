@@ -21,6 +21,7 @@ foreach lib [concat [setting SYN_CELL_LIBS] [setting SYN_MACRO_LIBS]] {
   read_liberty $lib
 }
 set_dont_use [setting SYN_DONT_USE]
+set_memory_limit [setting SYN_MEMORY_MAX_BITS]
 set_thread_count [setting SYN_THREADS]
 
 # DESIGN
