@@ -14,6 +14,10 @@ SYN_MACRO_LIBS = $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(filter-out %_mod
 # The platform's own list. Clock gates are placed by the wrapper only.
 SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# The micro-op cache tags sit in flops, because every way of a set is compared
+# at once. The limit covers them at the largest build of 64 sets by 8 ways.
+SYN_MEMORY_MAX_BITS = 65536
+
 # DESIGN
 SYN_SDC = syn/tk_frontend.sdc
 SYN_RESET = rst_ni
