@@ -9,14 +9,14 @@ HARNESS_TIMEOUT ?= 120
 
 # Lint runs separately, so warnings do not stop the test build. Unknown values
 # are randomized so that the run does not depend on zeros.
-HARNESS_VFLAGS := --cc --exe --build -j $(JOBS) --top-module $(TOP) \
+HARNESS_VFLAGS := --cc --exe --build --top-module $(TOP) \
 	--assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model" \
-	-Mdir $(HARNESS_BUILD)/obj -o tk_harness
+	-o tk_harness
 
 $(HARNESS): $(HARNESS_CXX_SOURCES) $(HARNESS_HEADERS) $(RTL_LIST) $(RTL_SOURCES) $(MACRO_MODELS)
 	@mkdir -p $(HARNESS_BUILD)
-	$(VERILATOR) $(HARNESS_VFLAGS) -F $(RTL_LIST) $(MACRO_MODELS) $(abspath $(HARNESS_CXX_SOURCES)) \
+	$(VERILATOR) $(HARNESS_VFLAGS) -j $(JOBS) -Mdir $(HARNESS_BUILD)/obj -F $(RTL_LIST) $(MACRO_MODELS) $(abspath $(HARNESS_CXX_SOURCES)) \
 		> $(HARNESS_BUILD)/build.log 2>&1 || { tail -40 $(HARNESS_BUILD)/build.log; exit 1; }
 	cp $(HARNESS_BUILD)/obj/tk_harness $@
 
@@ -35,40 +35,52 @@ $(HARNESS_CASES)/%.elf: dv/tests/cases/%.S dv/tests/cases/cases.ld dv/tests/case
 # RUNS
 # Each run leaves its log and a status file, so that every run is reported
 # and the summary decides the result. A run killed by the timeout or a crash
-# leaves no result line of its own, so one is added to its log.
+# leaves no result line of its own, so one is added to its log. The fourth
+# argument names another harness binary, and the fifth another list of runs.
 define harness_run
-$(HARNESS_RUNS)/$(1).status: $(HARNESS) $(3)
+$(HARNESS_RUNS)/$(1).status: $(or $(4),$(HARNESS)) $(3)
 	@mkdir -p $$(@D)
-	@status=0; timeout $(HARNESS_TIMEOUT) $(HARNESS) $(2) > $(HARNESS_RUNS)/$(1).log 2>&1 || status=$$$$?; \
+	@status=0; timeout $(HARNESS_TIMEOUT) $(or $(4),$(HARNESS)) $(2) > $(HARNESS_RUNS)/$(1).log 2>&1 || status=$$$$?; \
 		echo $$$$status > $$@; \
 		if [ $$$$status != 0 ] && ! grep -q '^FAIL' $(HARNESS_RUNS)/$(1).log; then \
 			if [ $$$$status = 124 ]; then why="timed out after $(HARNESS_TIMEOUT) s"; else why="exit $$$$status"; fi; \
 			echo "FAIL $(1): $$$$why with no result" >> $(HARNESS_RUNS)/$(1).log; fi; \
 		if [ $$$$status = 0 ]; then echo "pass $(1)"; else echo "FAIL $(1) (exit $$$$status, $(HARNESS_RUNS)/$(1).log)"; fi
-HARNESS_STATUS += $(HARNESS_RUNS)/$(1).status
+$(or $(5),HARNESS_STATUS) += $(HARNESS_RUNS)/$(1).status
 endef
 
-KERNEL_FLAGS := --uoc off --mispredict 0.05 --l2-latency 24 --rename-stall 0.3 --seed $(SEED) \
-	+verilator+rand+reset+2 +verilator+seed+$(SEED)
-$(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,kernel-$(loop),\
-	--elf sw/loops/$(loop).elf --commits $(SW_BUILD)/$(loop).commits $(KERNEL_FLAGS),\
-	sw/loops/$(loop).elf $(SW_BUILD)/$(loop).commits)))
+kernel_inputs = --elf sw/loops/$(1).elf --commits $(SW_BUILD)/$(1).commits
+kernel_files = sw/loops/$(1).elf $(SW_BUILD)/$(1).commits
 
-$(eval $(call harness_run,kernel-crc32-uoc,\
-	--elf sw/loops/crc32.elf --commits $(SW_BUILD)/crc32.commits --uoc on --mispredict 0.05 \
-	--l2-latency 24 --rename-stall 0.3 --seed $(SEED),sw/loops/crc32.elf $(SW_BUILD)/crc32.commits))
+KERNEL_RANDOM := --mispredict 0.05 --l2-latency 24 --rename-stall 0.3 --seed $(SEED) \
+	+verilator+rand+reset+2 +verilator+seed+$(SEED)
+KERNEL_FLAGS := --uoc off $(KERNEL_RANDOM)
+KERNEL_UOC_FLAGS := --uoc on $(KERNEL_RANDOM)
+SNOOP_FLAGS := --snoop-rate 0.005 --parity-inject 1e-4
+
+# Every kernel runs with the micro-op cache off and on, with the same seed,
+# so that the instruction cache reads of the two runs can be compared.
+$(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,kernel-$(loop),\
+	$(call kernel_inputs,$(loop)) $(KERNEL_FLAGS),$(call kernel_files,$(loop)))))
+$(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,kernel-$(loop)-uoc,\
+	$(call kernel_inputs,$(loop)) $(KERNEL_UOC_FLAGS),$(call kernel_files,$(loop)))))
 
 $(foreach loop,sort fusion,$(eval $(call harness_run,kernel-$(loop)-snoop,\
-	--elf sw/loops/$(loop).elf --commits $(SW_BUILD)/$(loop).commits $(KERNEL_FLAGS) --snoop-rate 0.005 \
-	--parity-inject 1e-4,sw/loops/$(loop).elf $(SW_BUILD)/$(loop).commits)))
+	$(call kernel_inputs,$(loop)) $(KERNEL_FLAGS) $(SNOOP_FLAGS),$(call kernel_files,$(loop)))))
+$(foreach loop,sort fusion,$(eval $(call harness_run,kernel-$(loop)-snoop-uoc,\
+	$(call kernel_inputs,$(loop)) $(KERNEL_UOC_FLAGS) $(SNOOP_FLAGS),$(call kernel_files,$(loop)))))
 
-$(eval $(call harness_run,smc-patch,\
-	--elf sw/smc/patch.elf --commits $(SW_BUILD)/patch.commits --snoop-rate 0.01 --fence-i \
-	--parity-inject 1e-4 --seed $(SEED),sw/smc/patch.elf $(SW_BUILD)/patch.commits))
+SMC_FLAGS := --elf sw/smc/patch.elf --commits $(SW_BUILD)/patch.commits --snoop-rate 0.01 --fence-i \
+	--parity-inject 1e-4 --seed $(SEED)
+$(eval $(call harness_run,smc-patch,$(SMC_FLAGS) --uoc on,sw/smc/patch.elf $(SW_BUILD)/patch.commits))
+$(eval $(call harness_run,smc-patch-legacy,$(SMC_FLAGS) --uoc off,sw/smc/patch.elf $(SW_BUILD)/patch.commits))
 
+# Rename is always ready and nothing is mispredicted. The ipc runs measure
+# the legacy path and the upc runs the micro-op cache.
 $(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,ipc-$(loop),\
-	--elf sw/loops/$(loop).elf --commits $(SW_BUILD)/$(loop).commits --uoc off --legacy-ipc \
-	--mispredict 0 --seed $(SEED),sw/loops/$(loop).elf $(SW_BUILD)/$(loop).commits)))
+	$(call kernel_inputs,$(loop)) --uoc off --legacy-ipc --mispredict 0 --seed $(SEED),$(call kernel_files,$(loop)))))
+$(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,upc-$(loop),\
+	$(call kernel_inputs,$(loop)) --uoc on --uoc-rate --mispredict 0 --seed $(SEED),$(call kernel_files,$(loop)))))
 
 # DIRECTED TESTS
 # Each test names the program it runs.
@@ -92,15 +104,15 @@ harness-runs: $(HARNESS_STATUS)
 # the test target itself runs serially.
 test-top: $(HARNESS) $(CASE_PROGRAMS)
 	@rm -rf $(HARNESS_RUNS)
-	@$(MAKE) --no-print-directory -j$(JOBS) harness-runs
-	@passed=0; failed=0; missed=""; \
+	@$(MAKE) --no-print-directory -k -j$(JOBS) harness-runs || true
+	@dv/harness/targets.sh $(HARNESS_RUNS) $(SW_LOOPS)
+	@passed=0; failed=0; \
 	for status in $(HARNESS_STATUS); do \
 		run=$$(basename $$status .status); \
+		if [ ! -f $$status ]; then failed=$$((failed + 1)); \
+			echo "FAILED: $$run: no result"; continue; fi; \
 		if [ "$$(cat $$status)" = 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); \
 			echo "FAILED: $$run: $$(grep -m1 '^FAIL' $(HARNESS_RUNS)/$$run.log || tail -1 $(HARNESS_RUNS)/$$run.log)"; fi; \
 	done; \
-	grep -h '^IPC ' $(HARNESS_RUNS)/ipc-*.log 2>/dev/null || true; \
-	missed=$$(grep -h '^IPC .* missed$$' $(HARNESS_RUNS)/ipc-*.log 2>/dev/null | awk '{print $$2}' | tr '\n' ' ' || true); \
-	if [ -n "$$missed" ]; then echo "legacy IPC target missed (not a failure): $$missed"; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed = 0 ]

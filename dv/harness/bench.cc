@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <tuple>
 
 #include "Vtk_frontend__Dpi.h"
 
@@ -63,7 +64,7 @@ Bench::Bench(const Options& options_in, int argc, char** argv)
     result.ppn = vpn;
     return result;
   };
-  if (options.legacy_ipc) {
+  if (options.legacy_ipc || options.uoc_rate) {
     options.rename_stall = 0;
     offer_rate = 1;
     itlb_ready = 1;
@@ -141,6 +142,27 @@ uint64_t Bench::pa_of(const Context& context, uint64_t va) const {
   return (result.ppn << 12) | (va & 0xfff);
 }
 
+bool BlockKey::operator<(const BlockKey& other) const {
+  return std::tie(window, asid, xlate, start, end, carry) <
+         std::tie(other.window, other.asid, other.xlate, other.start, other.end, other.carry);
+}
+
+BlockKey key_of(const Block& block) {
+  BlockKey key;
+  key.window = (block.start_pc & kVaMask) >> 5;
+  key.asid = block.context.asid;
+  key.xlate = block.context.xlate;
+  key.start = unsigned((block.start_pc >> 1) & 15);
+  key.end = block.taken ? block.end_hw : 15;
+  key.carry = block.carry;
+  return key;
+}
+
+uint64_t Bench::final_register(uint16_t address) const {
+  auto found = final_registers_.find(address);
+  return found == final_registers_.end() ? 0 : found->second;
+}
+
 const Block* Bench::live_block(unsigned seq) const {
   for (const Block& block : live_)
     if (block.seq == seq) return &block;
@@ -207,6 +229,12 @@ void Bench::reset(unsigned count, const std::function<void()>& before_release) {
   insts_taken_ = 0;
   resyncs_ = resyncs_with_redirect_ = 0;
   snoop_hits_min_ = snoop_hits_max_ = 0;
+  uoc_blocks_ = 0;
+  uoc_keys_.clear();
+  ic_read_cycles_ = ic_read_macros_ = 0;
+  ic_read_last_cycle_ = ~uint64_t(0);
+  run_open_ = false;
+  steady_cycles_ = steady_uops_ = steady_runs_ = 0;
   note("reset");
 
   for (unsigned i = 0; i < count; i++) cycle();
@@ -489,6 +517,7 @@ void Bench::update() {
   }
 
   // rename
+  uint64_t taken_before[2] = {uops_taken_[0], uops_taken_[1]};
   if (in_.uop_ready && !redirect && out_.uop_valid) {
     const uint32_t* words = out_.uop_words;
     for (unsigned slot = 0; slot < 6 && ((out_.uop_valid >> slot) & 1); slot++) {
@@ -501,6 +530,21 @@ void Bench::update() {
              model_unpack_uop(words, (slot + 1) * kUopBits).str());
     }
     last_take_cycle_ = cycle_;
+  }
+
+  // A hit run is a stretch of cycles from one cycle that takes micro-ops of
+  // the cache to another, with no legacy micro-op, redirect or resync.
+  bool legacy_taken = uops_taken_[0] != taken_before[0];
+  uint64_t cache_taken = uops_taken_[1] - taken_before[1];
+  if (legacy_taken || redirect || resync) close_hit_run();
+  if (cache_taken && !legacy_taken) {
+    if (!run_open_) {
+      run_open_ = true;
+      run_start_ = cycle_;
+      run_uops_ = 0;
+    }
+    run_uops_ += cache_taken;
+    run_last_ = cycle_;
   }
 
   // predictor
@@ -753,8 +797,17 @@ void Bench::maintenance_update() {
 }
 
 // PARITY UPSETS
+bool Bench::is_icache_data(const std::string& name) {
+  return name.find("g_way[") != std::string::npos && name.find(".u_data.") != std::string::npos;
+}
+
 int Bench::upset(const char* name, int row, int width) {
   if (in_reset_) return -1;
+  if (is_icache_data(name)) {
+    ic_read_macros_++;
+    if (ic_read_last_cycle_ != cycle_) ic_read_cycles_++;
+    ic_read_last_cycle_ = cycle_;
+  }
   int bit = -1;
   if (upset_hook)
     bit = upset_hook(name, row, width);

@@ -32,6 +32,7 @@ struct Options {
   double parity_inject = 0;
   uint64_t max_cycles = 0;
   bool legacy_ipc = false;
+  bool uoc_rate = false;  // full-rate neighbours, prints micro-ops per cycle from the cache
   bool verbose = false;
 };
 
@@ -88,7 +89,22 @@ struct Block {
   bool fill_error = false;
   uint64_t line = 0;  // PA line of its window
   size_t uops = 0;    // expected micro-ops
+  bool carry = false;       // sequential with a straddler from the block before
+  bool bkpt_armed = false;  // an armed address lies in [start - 2, end]
+  int path = -1;            // path of its first micro-op taken
 };
+
+// Micro-op cache key of a block: window, context, start, end and carry-in.
+struct BlockKey {
+  uint64_t window = 0;
+  uint16_t asid = 0;
+  bool xlate = false;
+  unsigned start = 0, end = 0;
+  bool carry = false;
+
+  bool operator<(const BlockKey& other) const;
+};
+BlockKey key_of(const Block& block);
 
 enum class LineState { kAbsent, kPresent, kMaybe };
 
@@ -156,6 +172,7 @@ class Bench {
   std::function<Translation(const Context&, uint64_t vpn)> translate;
   std::function<void()> on_cycle;
   std::function<void(Block&)> on_block;
+  std::function<void(const Block&)> on_taken;  // after the model has read the block
   std::function<void(const ModelUop&, const Block&, bool correct)> on_uop;
   std::function<int(const char* name, int row, int width)> upset_hook;
   std::function<uint64_t()> wrong_path_target;  // replaces the random target of a misprediction
@@ -196,6 +213,12 @@ class Bench {
   uint64_t blocks_taken() const { return blocks_taken_; }
   uint64_t taken_uops() const { return uops_taken_[0] + uops_taken_[1]; }
   uint64_t last_resync_cycle() const { return last_resync_cycle_; }
+  unsigned last_path() const { return last_path_; }  // path of the micro-op passed to on_uop
+  uint64_t uops_from_cache() const { return uops_taken_[1]; }
+  uint64_t uops_from_legacy() const { return uops_taken_[0]; }
+  // Final register values, read through the register port at the end of a
+  // run with counter checks.
+  uint64_t final_register(uint16_t address) const;
   uint64_t last_ack_cycle() const { return last_ack_cycle_; }
   std::map<unsigned, uint64_t> exceptions_seen;  // by exc code
   std::map<unsigned, uint64_t> fused_seen;       // by fuse kind
@@ -205,6 +228,7 @@ class Bench {
   uint64_t line_of(const Context& context, uint64_t va) const { return pa_of(context, va) >> 6; }
   int upset(const char* name, int row, int width);
   static Bench* instance;
+  static bool is_icache_data(const std::string& name);
 
  private:
   struct Fill {
@@ -278,6 +302,8 @@ class Bench {
   void schedule_redirect(uint64_t pc, const Context& context, uint64_t delay);
   void start_finish();
   void check_final_registers();
+  void close_hit_run();
+  void print_measurements();
 
   // neighbours
   void itlb_update();
@@ -341,6 +367,7 @@ class Bench {
   uint64_t last_take_cycle_ = 0;
   uint64_t last_progress_cycle_ = 0;
   uint64_t uops_taken_[2] = {0, 0};
+  unsigned last_path_ = 0;
   uint64_t insts_taken_ = 0;
   uint64_t uops_discarded_ = 0;
   uint64_t redirects_ = 0;
@@ -398,6 +425,17 @@ class Bench {
 
   // parity
   uint64_t flips_ = 0;
+
+  // micro-op cache measurement
+  uint64_t uoc_blocks_ = 0;            // blocks whose micro-ops came from the cache
+  std::set<BlockKey> uoc_keys_;        // their keys
+  uint64_t ic_read_cycles_ = 0;        // cycles with an instruction cache data macro read
+  uint64_t ic_read_macros_ = 0;        // data macro reads
+  uint64_t ic_read_last_cycle_ = ~uint64_t(0);
+  uint64_t ic_read_cycles_at_read_ = 0, ic_read_macros_at_read_ = 0;
+  bool run_open_ = false;              // hit run: cycles taking only cache micro-ops
+  uint64_t run_start_ = 0, run_last_ = 0, run_uops_ = 0;
+  uint64_t steady_cycles_ = 0, steady_uops_ = 0, steady_runs_ = 0;
 };
 
 std::string hex(uint64_t value);

@@ -13,6 +13,7 @@ void usage() {
                "usage: tk_harness --elf FILE --commits FILE [--uoc on|off] [--mispredict P]\n"
                "                  [--l2-latency N] [--rename-stall P] [--seed N] [--snoop-rate P]\n"
                "                  [--fence-i] [--parity-inject P] [--max-cycles N] [--legacy-ipc]\n"
+               "                  [--uoc-rate]\n"
                "       tk_harness --test NAME [--elf FILE] [--seed N] [options as above]\n"
                "       tk_harness --list\n");
 }
@@ -91,6 +92,8 @@ int main(int argc, char** argv) {
       options.fence_i = true;
     } else if (arg == "--legacy-ipc") {
       options.legacy_ipc = true;
+    } else if (arg == "--uoc-rate") {
+      options.uoc_rate = true;
     } else if (arg == "--test") {
       options.test = value();
     } else if (arg == "--verbose") {

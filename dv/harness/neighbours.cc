@@ -256,6 +256,10 @@ void Bench::take_block(Block block) {
   if (!model.error().empty()) fail("testbench predictor broke a rule: " + model.error());
   block.uops = uops.size();
   for (const ModelUop& uop : uops) expected_.push_back(uop);
+  uint64_t base = block.start_pc & kVaMask & ~uint64_t(31);
+  block.carry = !uops.empty() && uops.front().pc == ((base - 2) & kVaMask);
+  for (uint64_t pc = block.start_pc - 2; pc <= base + 2 * block.end_hw; pc += 2)
+    if (model.breakpoint_at(pc)) block.bkpt_armed = true;
   note("block seq " + std::to_string(block.seq) + " " + hex(block.start_pc) + " [" +
        std::to_string((block.start_pc >> 1) & 15) + ".." + std::to_string(block.end_hw) + "]" +
        (block.taken ? " taken to " + hex(block.next_pc) : "") + " " + block.kind +
@@ -265,6 +269,7 @@ void Bench::take_block(Block block) {
     leave_live_ = true;
     leave_commit_ = block.cend;
   }
+  if (on_taken) on_taken(block);
   live_.push_back(block);
   if (live_.size() > 64) live_.pop_front();
 }

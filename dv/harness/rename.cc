@@ -8,6 +8,9 @@ namespace harness {
 
 namespace {
 
+// Hit runs shorter than this are warm-up or loop exits, not steady state.
+constexpr uint64_t kHitRunCycles = 32;
+
 std::string uop_text(const ModelUop& uop, unsigned path) {
   return uop.str() + (path ? " path uoc" : " path legacy");
 }
@@ -18,10 +21,31 @@ std::string uop_text(const ModelUop& uop, unsigned path) {
 void Bench::take_uop(const ModelUop& uop, unsigned path, unsigned slot) {
   uops_taken_[path]++;
   insts_taken_ += uop.count;
+  last_path_ = path;
   if (!options.uoc && path) fail("micro-op from the micro-op cache while it is disabled: " + uop.str());
-  const Block* found = live_block(uop.seq);
+  Block* found = nullptr;
+  for (Block& each : live_)
+    if (each.seq == uop.seq) {
+      found = &each;
+      break;
+    }
   if (!found)
     fail("micro-op in slot " + std::to_string(slot) + " belongs to no block the FTQ holds: " +
+         uop_text(uop, path));
+
+  // PATH RULES
+  if (found->path < 0) {
+    found->path = int(path);
+    if (path) {
+      uoc_blocks_++;
+      uoc_keys_.insert(key_of(*found));
+    }
+  } else if (found->path != int(path)) {
+    fail("block seq " + std::to_string(found->seq) + " at " + hex(found->start_pc) +
+         " delivered by both paths: " + uop_text(uop, path));
+  }
+  if (path && found->bkpt_armed)
+    fail("micro-op from the micro-op cache for a block with an armed breakpoint in [start - 2, end]: " +
          uop_text(uop, path));
   Block block = *found;
   if (expected_.empty())
@@ -235,6 +259,10 @@ void Bench::start_finish() {
       read_register(address, [this, address](uint64_t value, bool error) {
         if (error) fail("register read of " + hex(address) + " gave an error");
         final_registers_[address] = value;
+        if (address == reg::kIcDataReads) {
+          ic_read_cycles_at_read_ = ic_read_cycles_;
+          ic_read_macros_at_read_ = ic_read_macros_;
+        }
         if (address == reg::kCycles) final_registers_[0xfff] = cycle_ - 1;
       });
     return true;
@@ -281,7 +309,64 @@ void Bench::check_final_registers() {
   }
   if (value(reg::kIcDataReads) == 0 && blocks_taken_ > 0)
     errors += std::string(errors.empty() ? "" : "; ") + "CNT_IC_DATA_READS reads 0";
+
+  // Every cycle with a data macro read is at least one read, and no read
+  // touches no macro.
+  within("CNT_IC_DATA_READS", value(reg::kIcDataReads), ic_read_cycles_at_read_, ic_read_macros_at_read_);
+
+  // A block from the cache needed a hit, and its key needed a build.
+  auto at_most = [&errors](const char* name, uint64_t seen, const char* bound_name, uint64_t bound) {
+    if (seen > bound)
+      errors += std::string(errors.empty() ? "" : "; ") + name + " " + std::to_string(seen) + " exceeds " +
+                bound_name + " " + std::to_string(bound);
+  };
+  at_most("CNT_UOC_HITS", value(reg::kUocHits), "CNT_UOC_LOOKUPS", value(reg::kUocLookups));
+  at_most("blocks delivered from the cache", uoc_blocks_, "CNT_UOC_HITS", value(reg::kUocHits));
+  at_most("keys delivered from the cache", uoc_keys_.size(), "CNT_UOC_BUILDS", value(reg::kUocBuilds));
+  at_most("CNT_GATED_CYCLES", value(reg::kGatedCycles), "CNT_CYCLES", value(reg::kCycles));
   if (!errors.empty()) fail("counters: " + errors);
+}
+
+void Bench::close_hit_run() {
+  if (!run_open_) return;
+  run_open_ = false;
+  uint64_t cycles = run_last_ - run_start_ + 1;
+  if (cycles < kHitRunCycles) return;
+  steady_cycles_ += cycles;
+  steady_uops_ += run_uops_;
+  steady_runs_++;
+}
+
+// Target figures from the counters read through the register port. The
+// instruction cache reads are compared with the cache-off run by the test
+// target.
+void Bench::print_measurements() {
+  if (final_registers_.empty()) return;
+  const std::string& name = name_;
+  uint64_t from_cache = final_register(reg::kUopsUoc);
+  uint64_t from_legacy = final_register(reg::kUopsLegacy);
+  uint64_t insts = final_register(reg::kInsts);
+  uint64_t reads = final_register(reg::kIcDataReads);
+  double per_kilo = trace.size() ? 1000.0 * double(reads) / double(trace.size()) : 0;
+  std::printf("COUNTERS %s: uops_uoc %" PRIu64 " uops_legacy %" PRIu64 " insts %" PRIu64 " ic_data_reads %" PRIu64
+              " lookups %" PRIu64 " hits %" PRIu64 " builds %" PRIu64 " aborts %" PRIu64 " gated %" PRIu64
+              " wdog %" PRIu64 "\n",
+              name.c_str(), from_cache, from_legacy, insts, reads, final_register(reg::kUocLookups),
+              final_register(reg::kUocHits), final_register(reg::kUocBuilds), final_register(reg::kUocAborts),
+              final_register(reg::kGatedCycles), final_register(reg::kWdogTrips));
+  std::printf("ICREADS %s uoc %s %.2f per 1000 instructions\n", name.c_str(), options.uoc ? "on" : "off",
+              per_kilo);
+  if (!options.uoc) return;
+  double share = from_cache + from_legacy ? 100.0 * double(from_cache) / double(from_cache + from_legacy) : 0;
+  std::printf("SHARE %s %.1f%% of micro-ops from the micro-op cache, target 85%% %s\n", name.c_str(), share,
+              share >= 85.0 ? "met" : "missed");
+  if (!options.uoc_rate) return;
+  double rate = steady_cycles_ ? double(steady_uops_) / double(steady_cycles_) : 0;
+  double covered = from_cache ? 100.0 * double(steady_uops_) / double(from_cache) : 0;
+  std::printf("UPC %s %.2f micro-ops per cycle from the micro-op cache, target 5.50 %s (%" PRIu64
+              " hit runs, %" PRIu64 " cycles, %" PRIu64 " micro-ops, %.1f%% of the cache micro-ops)\n",
+              name.c_str(), rate, rate >= 5.5 ? "met" : "missed", steady_runs_, steady_cycles_, steady_uops_,
+              covered);
 }
 
 int Bench::run(const std::string& name) {
@@ -313,6 +398,7 @@ void Bench::resume() {
 
 void Bench::summary() {
   const std::string& name = name_;
+  close_hit_run();
   uint64_t cycles = last_commit_cycle_ - reset_release_;
   double ipc = cycles ? double(trace.size()) / double(cycles) : 0;
   std::printf(
@@ -323,6 +409,7 @@ void Bench::summary() {
       blocks_taken_, redirects_, resyncs_, snoops_, flips_, l2_request_total_, itlb_lookups_);
   if (options.legacy_ipc)
     std::printf("IPC %s %.2f target 3.60 %s\n", name.c_str(), ipc, ipc >= 3.6 ? "met" : "missed");
+  print_measurements();
   std::fflush(stdout);
 }
 

@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+# Usage: targets.sh RUNS_DIR KERNEL...
+set -uo pipefail
+
+runs=$1
+shift
+missed=()
+
+# LEGACY PATH
+for kernel in "$@"; do
+  line=$(grep -h '^IPC ' "$runs/ipc-$kernel.log" 2>/dev/null)
+  if [[ -z $line ]]; then
+    echo "IPC $kernel not measured (ipc-$kernel gave no figure)"
+    continue
+  fi
+  echo "$line"
+  [[ $line != *missed ]] || missed+=("legacy-ipc:$kernel")
+done
+
+# MICRO-OP CACHE
+for kernel in "$@"; do
+  share=$(grep -h '^SHARE ' "$runs/kernel-$kernel-uoc.log" 2>/dev/null)
+  if [[ -n $share ]]; then
+    echo "$share"
+    [[ $share != *missed ]] || missed+=("share:$kernel")
+  else
+    echo "SHARE $kernel not measured (kernel-$kernel-uoc gave no figure)"
+  fi
+
+  # Reads per 1,000 instructions of the program, same seed and flags
+  off=$(awk '/^ICREADS .* uoc off / { print $5 }' "$runs/kernel-$kernel.log" 2>/dev/null)
+  on=$(awk '/^ICREADS .* uoc on / { print $5 }' "$runs/kernel-$kernel-uoc.log" 2>/dev/null)
+  if [[ -n $off && -n $on ]]; then
+    awk -v kernel="$kernel" -v off="$off" -v on="$on" 'BEGIN {
+      fewer = off > 0 ? 100 * (1 - on / off) : 0
+      printf "ICREADS %s %.0f%% fewer instruction cache data reads per 1000 instructions (%.2f on, %.2f off), target 80%% %s\n",
+        kernel, fewer, on, off, (fewer >= 80 ? "met" : "missed")
+    }'
+    if awk -v off="$off" -v on="$on" 'BEGIN { exit !(off <= 0 || 100 * (1 - on / off) < 80) }'; then
+      missed+=("ic-reads:$kernel")
+    fi
+  else
+    echo "ICREADS $kernel not measured (kernel-$kernel or kernel-$kernel-uoc gave no figure)"
+  fi
+
+  upc=$(grep -h '^UPC ' "$runs/upc-$kernel.log" 2>/dev/null)
+  if [[ -n $upc ]]; then
+    echo "$upc"
+    [[ $upc != *missed* ]] || missed+=("upc:$kernel")
+  else
+    echo "UPC $kernel not measured (upc-$kernel gave no figure)"
+  fi
+done
+
+# The ten-micro-op window of the directed tests
+for log in "$runs"/test-uoc_*.log; do
+  [[ -f $log ]] || continue
+  upc=$(grep -h '^UPC ' "$log")
+  [[ -z $upc ]] || echo "$upc"
+  [[ $upc != *missed* ]] || missed+=("upc:$(basename "$log" .log)")
+done
+
+if ((${#missed[@]})); then
+  echo "targets missed (not a failure): ${missed[*]}"
+fi
+exit 0
