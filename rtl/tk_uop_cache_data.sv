@@ -229,13 +229,14 @@ module tk_uop_cache_data
   assign first_row  = row_of(head_request.set, first_way[UC_WAY_W-1:1]);
   assign second_row = row_of(second_set, second_way[UC_WAY_W-1:1]);
 
+  // The row does not wait for the room check, which only gates the enable.
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
     assign bank_write[bank] = write_valid && write_bank == 1'(bank);
     assign bank_read_first[bank] = issue_first && first_bank == 1'(bank);
     assign bank_read_second[bank] = issue_second && second_bank == 1'(bank);
     assign bank_enable[bank] = bank_write[bank] || bank_read_first[bank] || bank_read_second[bank];
     assign bank_row[bank] = bank_write[bank] ? write_row :
-        bank_read_first[bank] ? first_row : second_row;
+        (first_bank == 1'(bank)) ? first_row : second_row;
 
     tk_ram_1p #(
         .DEPTH(ROWS),

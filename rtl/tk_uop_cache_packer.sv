@@ -71,12 +71,19 @@ module tk_uop_cache_packer
     return (next == previous) || (next == previous + seq_t'(1));
   endfunction
 
-  function automatic logic [1:0] lines_for(space_t space);
+  // The space left after reading some lines is formed from flops, so only a
+  // short compare waits for the line sizes coming out of the banks.
+  function automatic logic fits(space_t space, incoming_t arriving, int unsigned lines);
+    return space >= space_t'(lines * UC_LINE_UOPS) &&
+        space_t'(arriving) <= space - space_t'(lines * UC_LINE_UOPS);
+  endfunction
+
+  function automatic logic [1:0] lines_for(space_t space, incoming_t arriving);
     logic [1:0] lines;
     lines = 2'd0;
-    if (space >= space_t'(LINES_IN * UC_LINE_UOPS)) begin
+    if (fits(space, arriving, LINES_IN)) begin
       lines = 2'd2;
-    end else if (space >= space_t'(UC_LINE_UOPS)) begin
+    end else if (fits(space, arriving, 1)) begin
       lines = 2'd1;
     end
     return lines;
@@ -259,9 +266,13 @@ module tk_uop_cache_packer
   space_t space_held;
   space_t space_taken;
 
-  assign space_held   = space_t'(ENTRIES) - space_t'(occupancy_q) - space_t'(incoming_count);
-  assign space_taken  = space_held + space_t'(group_entries);
-  assign room_lines_o = take ? lines_for(space_taken) : lines_for(space_held);
+  assign space_held = space_t'(ENTRIES) - space_t'(occupancy_q);
+  assign space_taken = space_held + space_t'(group_entries);
+  assign room_lines_o = take ? lines_for(
+      space_taken, incoming_count
+  ) : lines_for(
+      space_held, incoming_count
+  );
 
   // POINTERS AND OCCUPANCY
   always_comb begin
