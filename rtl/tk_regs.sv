@@ -119,20 +119,32 @@ module tk_regs
   data_t      counter_q[COUNTERS];
   increment_t increment[COUNTERS];
 
+  // The events arrive late from every unit, so they are registered before the
+  // 64-bit adders. A counter shows an event one cycle after it happened.
+  events_t    events_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q <= events_i;
+    end
+  end
+
   always_comb begin
-    increment[CNT_UOPS_UOC]      = increment_t'(events_i.uops_uoc);
-    increment[CNT_UOPS_LEGACY]   = increment_t'(events_i.uops_legacy);
-    increment[CNT_INSTS]         = events_i.insts;
-    increment[CNT_IC_DATA_READS] = increment_t'(events_i.ic_data_read);
-    increment[CNT_UOC_LOOKUPS]   = increment_t'(events_i.uoc_lookups);
-    increment[CNT_UOC_HITS]      = increment_t'(events_i.uoc_hits);
-    increment[CNT_UOC_BUILDS]    = increment_t'(events_i.uoc_build);
-    increment[CNT_UOC_ABORTS]    = increment_t'(events_i.uoc_abort);
-    increment[CNT_PARITY_ERRORS] = increment_t'(events_i.parity_error);
-    increment[CNT_SNOOP_HITS]    = increment_t'(events_i.snoop_hit);
-    increment[CNT_RESYNCS]       = increment_t'(events_i.resync);
-    increment[CNT_WDOG_TRIPS]    = increment_t'(events_i.wdog_trip);
-    increment[CNT_GATED_CYCLES]  = increment_t'(events_i.gated);
+    increment[CNT_UOPS_UOC]      = increment_t'(events_q.uops_uoc);
+    increment[CNT_UOPS_LEGACY]   = increment_t'(events_q.uops_legacy);
+    increment[CNT_INSTS]         = events_q.insts;
+    increment[CNT_IC_DATA_READS] = increment_t'(events_q.ic_data_read);
+    increment[CNT_UOC_LOOKUPS]   = increment_t'(events_q.uoc_lookups);
+    increment[CNT_UOC_HITS]      = increment_t'(events_q.uoc_hits);
+    increment[CNT_UOC_BUILDS]    = increment_t'(events_q.uoc_build);
+    increment[CNT_UOC_ABORTS]    = increment_t'(events_q.uoc_abort);
+    increment[CNT_PARITY_ERRORS] = increment_t'(events_q.parity_error);
+    increment[CNT_SNOOP_HITS]    = increment_t'(events_q.snoop_hit);
+    increment[CNT_RESYNCS]       = increment_t'(events_q.resync);
+    increment[CNT_WDOG_TRIPS]    = increment_t'(events_q.wdog_trip);
+    increment[CNT_GATED_CYCLES]  = increment_t'(events_q.gated);
     increment[CNT_CYCLES]        = increment_t'(1'b1);
   end
 
