@@ -7,23 +7,38 @@ table=$here/mutants.tsv
 cd "$root"
 
 # UNIT SHARES
-# unit, mutants, of which control, test that runs them
-shares="tk_ftq 5 3 test-top
-tk_icache 6 3 test-top
-tk_aligner 4 2 test-aligner
-tk_decoder 5 2 test-top
-tk_uop_queue 2 1 test-top
-tk_uop_cache 5 3 test-top
-tk_path_ctrl 3 1 test-top"
+# unit, mutants, of which control, the test named on its new rows
+shares="tk_ftq 5 3 test-redirect_stages
+tk_icache 6 3 test-fence_i
+tk_aligner 4 2 aligner:random_mixed
+tk_decoder 5 2 test-decode_sweep
+tk_uop_queue 2 1 kernel-crc32
+tk_uop_cache 5 3 kernel-crc32-uoc
+tk_path_ctrl 3 1 kernel-crc32-uoc"
 
-# A unit's files: its own and those of the modules below it, but for the
-# shared wrappers
+# A unit's files: its own, those named after it (tk_uop_cache_tags) and the
+# modules it instantiates, but for the shared wrappers. A unit joins the draw
+# once its own file is in the design's file list.
+listed() {
+  grep -qx "$1.sv" rtl/tk_frontend.f
+}
+
 unit_files() {
+  listed "$1" && [[ -f rtl/$1.sv ]] || return 0
+  {
+    walk "$1"
+    for file in $(grep -xE "$1_[a-z0-9_]+\.sv" rtl/tk_frontend.f); do
+      walk "${file%.sv}"
+    done
+  } | awk '!seen[$0]++'
+}
+
+walk() {
   local module
   [[ -f rtl/$1.sv ]] || return 0
   echo "rtl/$1.sv"
   for module in $(grep -oE '^ *tk_[a-z0-9_]+ +(#\(|u_)' "rtl/$1.sv" | grep -oE 'tk_[a-z0-9_]+' | sort -u); do
-    [[ $module == tk_ram_1p || $module == tk_clock_gate ]] || unit_files "$module"
+    [[ $module == tk_ram_1p || $module == tk_clock_gate ]] || walk "$module"
   done
 }
 
@@ -37,10 +52,15 @@ seeded() {
 }
 
 # Candidate lines as file, line, class and trimmed text. Control lines sit
-# inside always_ff or always_comb and steer state, enables, valids, readys or
-# the next state; every other assignment is data.
+# inside always_ff or always_comb and decide, or steer state, enables, valids,
+# readys or the next state. Steering is judged on whole parts of a name, so
+# that line_entry holds no enable. Every other assignment is data.
 candidates() {
   awk '
+    BEGIN {
+      split("valid ready enable en state flush stall busy full empty credit count ptr grant mode hit ack req request", list, " ")
+      for (i in list) steering[list[i]] = 1
+    }
     function count(s, word,   n) {
       n = gsub("(^|[^A-Za-z0-9_$])" word "([^A-Za-z0-9_$]|$)", "", s)
       return n
@@ -59,7 +79,16 @@ candidates() {
       assigns = text ~ /^(assign )?[A-Za-z_][^=<>!;]*(<=|=) .*;$/
       decides = text ~ /^(end )?(else )?if \(.*\)( begin)?$/
       if (!assigns && !decides) next
-      steers = text ~ /valid|ready|enable|_en|state|_d |flush|stall|busy|full|empty|credit|count|ptr|grant|mode|hit|ack|req/
+      steers = 0
+      words = text
+      gsub(/[^A-Za-z0-9_]+/, " ", words)
+      n = split(words, names, " ")
+      for (i = 1; i <= n && !steers; i++) {
+        if (names[i] ~ /_d$/) steers = 1
+        parts = split(names[i], part, "_")
+        for (j = 1; j <= parts; j++)
+          if (part[j] in steering) steers = 1
+      }
       class = (line_inside && (decides || steers)) ? "control" : "data"
       print FILENAME "\t" FNR "\t" class "\t" text
     }' "$@"
@@ -88,13 +117,28 @@ operators=(
   "s/^([^=]*[^=!<>])(<=|=) [^;]*;$/\\1\\2 '0;/"
 )
 
+# A rewrite that cannot change behaviour is no fault. Both lines are put in
+# one form, with every zero written as 0 and double negations removed, and
+# must still differ.
+canonical() {
+  sed -E "
+    s/[A-Za-z_][A-Za-z0-9_:]*'\\(0\\)/0/g
+    s/([0-9]+)?'[sS]?[bBoOdDhH]0[0_]*([^0-9A-Fa-fxXzZ_?]|$)/0\\2/g
+    s/'0([^0-9]|$)/0\\1/g
+    s/\\{[A-Za-z0-9_]+ *\\{0\\}\\}/0/g
+    s/'\\{default: *0\\}/0/g
+    s/!\\(!\\(([^()]*)\\)\\)/\\1/g
+    s/!\\(!([A-Za-z_][A-Za-z0-9_.]*(\\[[^]]*\\])?)\\)/\\1/g
+    s/!!//g
+    s/~~//g
+    s/ +/ /g"
+}
+
 mutate() {
   local text=$1 seed=$2 op new choices=()
   for op in "${operators[@]}"; do
     new=$(sed -E "$op" <<<"$text")
-    [[ $new != "$text" ]] || continue
-    # A zero written as another zero is no fault
-    [[ $text =~ (<=|=)\ *([0-9]*\'[bdh]?0+|0)\;$ && $new =~ (<=|=)\ *\'0\;$ ]] && continue
+    [[ $(canonical <<<"$new") != "$(canonical <<<"$text")" ]] || continue
     choices+=("$new")
   done
   ((${#choices[@]})) || return 1
