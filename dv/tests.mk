@@ -36,7 +36,7 @@ $(HARNESS_CASES)/%.elf: dv/tests/cases/%.S dv/tests/cases/cases.ld dv/tests/case
 # Each run leaves its log and a status file, so that every run is reported
 # and the summary decides the result. A run killed by the timeout or a crash
 # leaves no result line of its own, so one is added to its log. The fourth
-# argument names another harness binary, and the fifth another list of runs.
+# argument names another harness binary, and the fifth another list.
 define harness_run
 $(HARNESS_RUNS)/$(1).status: $(or $(4),$(HARNESS)) $(3)
 	@mkdir -p $$(@D)
@@ -90,7 +90,10 @@ DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_bound
 	parity_data:straddle snoop_miss:straddle snoop_queued:straddle snoop_tag_parity:straddle \
 	fence_i:straddle redirect_stages:straddle reset_traffic:straddle empty_block:straddle \
 	partial_taken:straddle context_switch:context reg_access:straddle random_init:straddle \
-	decode_sweep:sweep
+	decode_sweep:sweep uoc_fuse_window:fuse uoc_fuse_page:pages uoc_bkpt_pair:fuse \
+	uoc_sfence_build:uoc uoc_xlate_key:uoc uoc_empty_block:uoc uoc_straddle_snoop:uoc \
+	uoc_tail_miss:uoc uoc_alternate:uoc uoc_ten_uops:uoc uoc_hundred_windows:uoc \
+	uoc_snoop_cached:uoc uoc_evict_parity:uoc
 
 directed_name = $(word 1,$(subst :, ,$(1)))
 directed_program = $(HARNESS_CASES)/$(word 2,$(subst :, ,$(1))).elf

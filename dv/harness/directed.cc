@@ -94,6 +94,7 @@ struct Expectation {
   int op = -1;
   int count = -1;
   uint64_t seen = 0;
+  uint64_t cached = 0;  // of those, from the micro-op cache
 };
 
 class Expectations {
@@ -142,12 +143,20 @@ class Expectations {
                  (expectation.count >= 0 ? " count " + std::to_string(expectation.count) : std::string()) +
                  ", seen " + uop.str());
     expectation.seen++;
+    if (bench.last_path()) expectation.cached++;
   }
 
   void require_seen(Bench& bench) {
     for (const auto& [pc, expectation] : by_pc_)
       if (!expectation.seen)
         bench.fail(expectation.label + " at " + hex(pc) + " never delivered on the correct path");
+  }
+
+  void require_cached(Bench& bench) {
+    for (const auto& [pc, expectation] : by_pc_)
+      if (!expectation.cached)
+        bench.fail(expectation.label + " at " + hex(pc) + " never delivered from the micro-op cache (" +
+                   std::to_string(expectation.seen) + " times from the legacy path)");
   }
 
  private:
@@ -253,7 +262,7 @@ void straddle_page(Bench& bench) {
   require_counts(bench, counts, "instruction");
 }
 
-void fuse_page_boundary(Bench& bench) {
+void fuse_pages(Bench& bench, const char* name, bool cached) {
   Symbols symbols = load_symbols(bench);
   translated_pages(bench);
   Trace trace = page_trace_start(bench);
@@ -269,11 +278,15 @@ void fuse_page_boundary(Bench& bench) {
   bench.on_uop = [&bench, expectations](const ModelUop& uop, const Block& block, bool correct) {
     expectations->check(bench, uop, block, correct);
   };
-  bench.execute("fuse_page_boundary");
+  bench.execute(name);
   expectations->require_seen(bench);
+  if (cached) expectations->require_cached(bench);
 }
 
-void fuse_labels(Bench& bench, const char* name, const std::function<bool(const std::string&)>& keep) {
+void fuse_page_boundary(Bench& bench) { fuse_pages(bench, "fuse_page_boundary", false); }
+
+void fuse_labels(Bench& bench, const char* name, const std::function<bool(const std::string&)>& keep,
+                 bool cached = false) {
   Symbols symbols = load_symbols(bench);
   bench.use_trace(loop_trace(bench, 8000));
   bench.options.mispredict = 0.04;
@@ -285,6 +298,7 @@ void fuse_labels(Bench& bench, const char* name, const std::function<bool(const 
   };
   bench.execute(name);
   expectations->require_seen(bench);
+  if (cached) expectations->require_cached(bench);
 }
 
 void fuse_pairs(Bench& bench) {
@@ -1300,6 +1314,666 @@ void decode_sweep(Bench& bench) {
                " of the 32 pairs of start halfword and taken");
 }
 
+// MICRO-OP CACHE
+// These tests run with the micro-op cache on, and each also checks that the
+// code it aims at was delivered from the cache, since a case the cache never
+// reached proves nothing.
+void need_cache(Bench& bench) {
+  if (!bench.options.uoc) bench.fail("this test needs the micro-op cache on (--uoc on)");
+}
+
+// Takes the branch with the given probability, from a seed of its own.
+BranchChoice biased(uint64_t seed, double taken) {
+  auto random = std::make_shared<Random>(seed * 104729 + 7);
+  return [random, taken](uint64_t, uint64_t) { return random->chance(taken); };
+}
+
+Trace loop_from(Bench& bench, const Symbols& symbols, const char* start, size_t count, const BranchChoice& choose) {
+  Trace trace;
+  walk(trace, bench.program, symbol(bench, symbols, start), count, choose);
+  return trace;
+}
+
+// Rename is held from before the snoop to its ack, so that no micro-op read
+// before the invalidation is taken once the bytes have changed. The bytes
+// change when the snoop is taken.
+void snoop_changing(Bench& bench, uint64_t line, std::function<void()> change, std::function<void()> acked = {}) {
+  bench.rename_hold = true;
+  bench.note("snoop of " + hex(line) + " with new bytes");
+  bench.send_snoop(line, std::move(change), [&bench, acked] {
+    bench.rename_hold = false;
+    if (acked) acked();
+  });
+}
+
+// Flips the low bit of the destination of the 32-bit instruction at pc,
+// which lies in its first halfword.
+void flip_destination(Bench& bench, uint64_t pc) {
+  uint16_t low = bench.memory.halfword(pc);
+  low ^= uint16_t(1) << 7;
+  bench.memory.write(pc, {uint8_t(low), uint8_t(low >> 8)});
+}
+
+// Rename always ready, every neighbour at full rate, nothing mispredicted.
+void full_rate(Bench& bench) {
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0;
+  bench.options.uoc_rate = true;
+  bench.offer_rate = 1;
+  bench.itlb_ready = 1;
+  bench.l2_ready = 1;
+}
+
+void uoc_fuse_window(Bench& bench) {
+  need_cache(bench);
+  fuse_labels(
+      bench, "uoc_fuse_window",
+      [](const std::string& label) { return label.find("window") != std::string::npos || label == "expect_fuse_li_a"; },
+      true);
+}
+
+void uoc_fuse_page(Bench& bench) {
+  need_cache(bench);
+  fuse_pages(bench, "uoc_fuse_page", true);
+}
+
+// The pair is first cached fused. Then every other iteration arms BKPT0 on
+// its second instruction, and the breakpoint trap disarms it.
+void uoc_bkpt_pair(Bench& bench) {
+  need_cache(bench);
+  const unsigned kWarm = 40;
+  Symbols symbols = load_symbols(bench);
+  uint64_t first = symbol(bench, symbols, "expect_fuse_li_a");
+  uint64_t second = first + 4;
+  Trace base = loop_trace(bench, 12000);
+  bench.options.mispredict = 0.03;
+  bench.options.rename_stall = 0.3;
+
+  auto armed = std::make_shared<bool>(false);
+  auto arms = std::make_shared<unsigned>(0);
+  Trace trace;
+  trace.initial = base.initial;
+  unsigned iteration = 0;
+  auto arming = [&iteration, kWarm] { return iteration >= kWarm && (iteration - kWarm) % 2 == 1; };
+  for (size_t i = 0; i < base.size(); i++) {
+    bool next_is_first = i + 1 < base.size() && base.pc[i + 1] == first;
+    if (base.pc[i] == second && i > 0 && base.pc[i - 1] == first && arming()) {
+      trace.add(second, base.length[i]);
+      trace.special[trace.size() - 1] = trap(kExcBreakpoint, 0, "breakpoint", [armed](Bench& b) {
+        b.write_register(reg::kBkpt0, 0, [armed](uint64_t, bool) { *armed = false; });
+      });
+    }
+    trace.add(base.pc[i], base.length[i]);
+    if (next_is_first) {
+      iteration++;
+      if (arming()) {
+        Special arm;
+        arm.name = "arm BKPT0";
+        arm.action = [armed, arms, second](Bench& b) {
+          b.write_register(reg::kBkpt0, second | reg::kBkptEnable, [armed, arms](uint64_t, bool) {
+            *armed = true;
+            (*arms)++;
+          });
+        };
+        trace.special[trace.size() - 1] = arm;
+      }
+    }
+  }
+  bench.use_trace(trace);
+
+  uint64_t cached_fused = 0, alone = 0;
+  bench.on_uop = [&bench, armed, arms, first, second, &cached_fused, &alone](const ModelUop& uop, const Block&,
+                                                                            bool correct) {
+    if (!correct) return;
+    if (uop.pc == first && uop.fuse == kFuseLuiAddi && bench.last_path() && *arms == 0) cached_fused++;
+    if (!*armed || (uop.pc != first && uop.pc != second)) return;
+    if (bench.last_path())
+      bench.fail("breakpoint armed on " + hex(second) + ", yet " + uop.str() + " came from the micro-op cache");
+    if (uop.pc == first) {
+      if (uop.fuse != kFuseNone || uop.op != kOpLui)
+        bench.fail("breakpoint armed on the second instruction, yet the pair at " + hex(first) +
+                   " was delivered as " + uop.str());
+      alone++;
+    }
+  };
+  bench.execute("uoc_bkpt_pair");
+  if (!cached_fused) bench.fail("the pair at " + hex(first) + " never came fused from the micro-op cache before arming");
+  if (bench.exceptions_seen[kExcBreakpoint] < 10)
+    bench.fail("only " + std::to_string(bench.exceptions_seen[kExcBreakpoint]) + " breakpoint traps taken");
+  if (alone < 10) bench.fail("the first instruction was seen alone only " + std::to_string(alone) + " times");
+  std::printf("uoc_bkpt_pair: pair cached fused %" PRIu64 " times before arming, %u arms, first alone %" PRIu64
+              " times\n",
+              cached_fused, *arms, alone);
+}
+
+// Copies a physical page to another with every 32-bit addi changed, so that
+// the copy keeps the flow of the code and decodes differently.
+void copy_changed(Bench& bench, uint64_t from, uint64_t to) {
+  std::vector<uint8_t> page(tk::kPageBytes);
+  for (uint64_t i = 0; i < tk::kPageBytes; i++) page[i] = bench.memory.byte((from << 12) + i);
+  for (uint64_t offset = 0; offset + 4 <= tk::kPageBytes; offset += 4) {
+    uint32_t raw = uint32_t(page[offset]) | uint32_t(page[offset + 1]) << 8 | uint32_t(page[offset + 2]) << 16 |
+                   uint32_t(page[offset + 3]) << 24;
+    if ((raw & 0x707f) != 0x13 || ((raw >> 7) & 31) == 0) continue;
+    raw ^= uint32_t(1) << 30;
+    for (unsigned b = 0; b < 4; b++) page[offset + b] = uint8_t(raw >> (8 * b));
+  }
+  bench.memory.write(to << 12, page);
+}
+
+// The same VA and ASID 0 run translated to a changed copy of the page and
+// untranslated on the page itself. Only the translation enable in the key
+// keeps one from hitting the other's entries.
+void uoc_xlate_key(Bench& bench) {
+  need_cache(bench);
+  const unsigned kRounds = 6;
+  const uint64_t kCopy = 0x50;
+  Symbols symbols = load_symbols(bench);
+  uint64_t code = symbol(bench, symbols, "asid_code_five");
+  uint64_t page = code >> 12;
+  copy_changed(bench, page, kCopy);
+  bench.translate = [page, kCopy](const Context& context, uint64_t vpn) {
+    Translation result;
+    result.ppn = vpn;
+    if (!context.xlate) return result;
+    if (context.asid == 0 && vpn == page) result.ppn = kCopy;
+    else result.fault = kFaultPage;
+    return result;
+  };
+  tk::Program copy;
+  std::vector<uint8_t> bytes(tk::kPageBytes);
+  for (uint64_t i = 0; i < tk::kPageBytes; i++) bytes[i] = bench.memory.byte((kCopy << 12) + i);
+  copy.write(page << 12, bytes);
+  auto switch_to = [](bool xlate) {
+    Special special;
+    special.set_context = true;
+    special.context.xlate = xlate;
+    special.name = xlate ? "to translated" : "to untranslated";
+    return special;
+  };
+  Trace trace;
+  BranchChoice choose = coin(bench.options.seed);
+  walk(trace, bench.program, bench.program.entry, 2, choose);
+  trace.special[trace.size() - 1] = switch_to(true);
+  for (unsigned round = 0; round < kRounds; round++) {
+    walk(trace, copy, code, 300, choose);
+    trace.special[trace.size() - 1] = switch_to(false);
+    walk(trace, bench.program, code, 300, choose);
+    trace.special[trace.size() - 1] = switch_to(true);
+  }
+  walk(trace, copy, code, 50, choose);
+  bench.use_trace(trace);
+  bench.options.mispredict = 0.02;
+  bench.options.rename_stall = 0.2;
+  uint64_t cached[2] = {0, 0};
+  bench.on_uop = [&bench, &cached](const ModelUop&, const Block& block, bool correct) {
+    if (correct && bench.last_path()) cached[block.context.xlate]++;
+  };
+  bench.execute("uoc_xlate_key");
+  std::printf("uoc_xlate_key: %" PRIu64 " micro-ops from the cache translated, %" PRIu64 " untranslated\n",
+              cached[1], cached[0]);
+  if (!cached[0] || !cached[1]) bench.fail("one of the two contexts never delivered from the micro-op cache");
+}
+
+// ASID 7 runs its loop, then ASID 5 starts its own, and in the middle of
+// its first iterations (while its blocks are being built) ASID 5 gets a new
+// page and an sfence.vma for ASID 5 alone. The new page has other
+// immediates, so a hit on an entry from the old page is a mismatch. ASID 7
+// must still hit on its first block after the sfence.vma.
+void uoc_sfence_build(Bench& bench) {
+  need_cache(bench);
+  const unsigned kRounds = 8;
+  const uint64_t kVpn = 0x20;
+  const uint64_t kNewPage = 0x50;
+  Symbols symbols = load_symbols(bench);
+  uint64_t five = symbol(bench, symbols, "asid_code_five");
+  uint64_t seven = symbol(bench, symbols, "asid_code_seven");
+  uint64_t five_page = five >> 12, seven_page = seven >> 12;
+
+  copy_changed(bench, five_page, kNewPage);
+
+  auto mapping = std::make_shared<uint64_t>(five_page);
+  bench.translate = [mapping, kVpn, seven_page](const Context& context, uint64_t vpn) {
+    Translation result;
+    if (!context.xlate) {
+      result.ppn = vpn;
+      return result;
+    }
+    if (vpn == kVpn && context.asid == 5) result.ppn = *mapping;
+    else if (vpn == kVpn && context.asid == 7) result.ppn = seven_page;
+    else result.fault = kFaultPage;
+    return result;
+  };
+  auto view = [&bench, kVpn](uint64_t ppn) {
+    tk::Program program;
+    std::vector<uint8_t> bytes(tk::kPageBytes);
+    for (uint64_t i = 0; i < tk::kPageBytes; i++) bytes[i] = bench.memory.byte((ppn << 12) + i);
+    program.write(kVpn << 12, bytes);
+    return program;
+  };
+  auto switch_to = [](uint16_t asid, const char* name) {
+    Special special;
+    special.set_context = true;
+    special.context.asid = asid;
+    special.context.xlate = true;
+    special.name = name;
+    return special;
+  };
+
+  auto check_seven = std::make_shared<bool>(false);
+  auto sfences = std::make_shared<unsigned>(0);
+  Trace trace;
+  BranchChoice choose = coin(bench.options.seed);
+  Random placement(bench.options.seed + 99);
+  uint64_t current = five_page;
+  walk(trace, bench.program, bench.program.entry, 2, choose);
+  trace.special[trace.size() - 1] = switch_to(7, "to ASID 7");
+  for (unsigned round = 0; round < kRounds; round++) {
+    walk(trace, view(seven_page), (kVpn << 12) | (seven & 0xfff), 400, choose);
+    trace.special[trace.size() - 1] = switch_to(5, "to ASID 5");
+    walk(trace, view(current), (kVpn << 12) | (five & 0xfff), placement.range(8, 120), choose);
+    uint64_t next = current == five_page ? kNewPage : five_page;
+    Special remap = switch_to(5, "new page and sfence.vma for ASID 5");
+    remap.action = [mapping, next, check_seven, sfences](Bench& b) {
+      *mapping = next;
+      b.request_sfence(false, 5, [check_seven, sfences] {
+        *check_seven = true;
+        (*sfences)++;
+      });
+    };
+    trace.special[trace.size() - 1] = remap;
+    current = next;
+    walk(trace, view(current), (kVpn << 12) | (five & 0xfff), 400, choose);
+    trace.special[trace.size() - 1] = switch_to(7, "back to ASID 7");
+  }
+  walk(trace, view(seven_page), (kVpn << 12) | (seven & 0xfff), 100, choose);
+  bench.use_trace(trace);
+  bench.options.mispredict = 0.03;
+  bench.options.rename_stall = 0.2;
+
+  unsigned seven_hits = 0, seven_checks = 0, five_cached = 0;
+  bench.on_uop = [&bench, check_seven, &seven_hits, &seven_checks, &five_cached](const ModelUop&, const Block& block,
+                                                                              bool correct) {
+    if (!correct) return;
+    if (block.context.asid == 5 && bench.last_path()) five_cached++;
+    if (block.context.asid != 7 || !*check_seven) return;
+    *check_seven = false;
+    seven_checks++;
+    if (bench.last_path()) seven_hits++;
+  };
+  bench.execute("uoc_sfence_build");
+  std::printf("uoc_sfence_build: %u sfence.vma, ASID 7 hit on its first block after %u of %u, %u ASID 5 micro-ops "
+              "from the cache\n",
+              *sfences, seven_hits, seven_checks, five_cached);
+  if (*sfences < kRounds) bench.fail("only " + std::to_string(*sfences) + " sfence.vma completed");
+  if (!five_cached) bench.fail("ASID 5 never delivered from the micro-op cache");
+  if (seven_hits < seven_checks)
+    bench.fail("ASID 7 missed on its first block after an sfence.vma for ASID 5 in " +
+               std::to_string(seven_checks - seven_hits) + " of " + std::to_string(seven_checks) + " rounds");
+}
+
+// A loop whose only taken target is a block [15..15] holding the first
+// halfword of a straddler.
+void uoc_empty_block(Bench& bench) {
+  need_cache(bench);
+  Symbols symbols = load_symbols(bench);
+  uint64_t head = symbol(bench, symbols, "empty_loop");
+  bench.use_trace(loop_from(bench, symbols, "empty_loop", 20000, coin(bench.options.seed)));
+  bench.options.mispredict = 0.03;
+  bench.options.rename_stall = 0.2;
+  auto empty = std::make_shared<uint64_t>(0);
+  bench.on_block = [empty](Block& block) {
+    if ((block.start_pc & 31) == 30 && block.end_hw == 15 && !block.taken) (*empty)++;
+  };
+  uint64_t cached = 0;
+  bench.on_uop = [&bench, head, &cached](const ModelUop& uop, const Block&, bool correct) {
+    if (correct && uop.pc == head && bench.last_path()) cached++;
+  };
+  bench.execute("uoc_empty_block");
+  if (*empty < 50) bench.fail("only " + std::to_string(*empty) + " blocks [15..15]");
+  if (cached < 100)
+    bench.fail("the straddler at the loop head came from the micro-op cache only " + std::to_string(cached) +
+               " times");
+}
+
+// Rounds snoop the line that holds the first halfword of one of two
+// straddlers, and change that halfword. Each straddler's entry lies in the
+// next line, so only its straddler pointer ties it to the snooped line.
+void uoc_straddle_snoop(Bench& bench) {
+  need_cache(bench);
+  const unsigned kRounds = 10;
+  Symbols symbols = load_symbols(bench);
+  uint64_t straddlers[2] = {symbol(bench, symbols, "strad_first"), symbol(bench, symbols, "strad_empty")};
+  bench.use_trace(loop_from(bench, symbols, "strad_loop", 40000, coin(bench.options.seed)));
+  bench.options.mispredict = 0.02;
+  bench.options.rename_stall = 0.2;
+  auto last_cached = std::make_shared<std::map<uint64_t, uint64_t>>();
+  bench.on_uop = [&bench, last_cached](const ModelUop& uop, const Block&, bool correct) {
+    if (correct && bench.last_path()) (*last_cached)[uop.pc] = bench.now();
+  };
+  auto rounds = std::make_shared<unsigned>(0);
+  auto busy = std::make_shared<bool>(false);
+  auto since = std::make_shared<uint64_t>(0);
+  bench.on_cycle = [&bench, straddlers, last_cached, rounds, busy, since, kRounds] {
+    if (*busy || *rounds >= kRounds || bench.now() < *since + 400 || bench.snoop_busy() || bench.trapped() ||
+        bench.finished())
+      return;
+    uint64_t pc = straddlers[*rounds % 2];
+    auto cached = last_cached->find(pc);
+    if (cached == last_cached->end() || bench.now() > cached->second + 100) return;
+    *busy = true;
+    snoop_changing(
+        bench, pc >> 6, [&bench, pc] { flip_destination(bench, pc); },
+        [&bench, rounds, busy, since, kRounds] {
+          (*rounds)++;
+          *busy = false;
+          *since = bench.now();
+          if (*rounds == kRounds) bench.end_trace(4000);
+        });
+  };
+  bench.execute("uoc_straddle_snoop");
+  if (*rounds < kRounds)
+    bench.fail("only " + std::to_string(*rounds) + " snoops of a straddler's first line after it came from the cache");
+}
+
+// Loop H, M, T in lines of their own. H skips M in most iterations, and
+// snoops of M's line make M miss again, so that T follows a missing M on
+// the legacy path while T's entry is valid. No key may be built twice
+// except after a snoop of its line.
+void uoc_tail_miss(Bench& bench) {
+  need_cache(bench);
+  const uint64_t kSnoopEvery = 500;
+  Symbols symbols = load_symbols(bench);
+  uint64_t head = symbol(bench, symbols, "hmt_head");
+  uint64_t tail = symbol(bench, symbols, "hmt_tail");
+  uint64_t middle_line = symbol(bench, symbols, "hmt_mid") >> 6;
+  bench.use_trace(loop_from(bench, symbols, "hmt_head", 30000, biased(bench.options.seed, 0.7)));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0.2;
+  std::set<BlockKey> keys, middle_keys;
+  uint64_t head_cached = 0, tail_cached = 0;
+  // Every block taken can be built, whether or not rename takes its
+  // micro-ops before a resync.
+  bench.on_taken = [&](const Block& block) {
+    keys.insert(key_of(block));
+    if (block.line == middle_line) middle_keys.insert(key_of(block));
+  };
+  bench.on_uop = [&](const ModelUop& uop, const Block&, bool correct) {
+    if (!correct || !bench.last_path()) return;
+    if (uop.pc == head) head_cached++;
+    if (uop.pc == tail) tail_cached++;
+  };
+  auto snoops = std::make_shared<uint64_t>(0);
+  auto since = std::make_shared<uint64_t>(0);
+  bench.on_cycle = [&bench, middle_line, snoops, since, kSnoopEvery] {
+    if (bench.snoop_busy() || bench.finished() || bench.commit() < 2000 || bench.now() < *since + kSnoopEvery) return;
+    *since = bench.now();
+    bench.send_snoop(middle_line, {}, [snoops] { (*snoops)++; });
+  };
+  bench.execute("uoc_tail_miss");
+  uint64_t builds = bench.final_register(reg::kUocBuilds);
+  uint64_t bound = keys.size() + *snoops * middle_keys.size();
+  std::printf("uoc_tail_miss: %" PRIu64 " builds for %zu keys and %" PRIu64 " snoops of a line of %zu keys (at most %" PRIu64
+              "), head cached %" PRIu64 ", tail cached %" PRIu64 "\n",
+              builds, keys.size(), *snoops, middle_keys.size(), bound, head_cached, tail_cached);
+  if (builds > bound)
+    bench.fail("CNT_UOC_BUILDS " + std::to_string(builds) + " exceeds " + std::to_string(bound) +
+               ", so a key was built again while its entry was valid");
+  if (head_cached < 100 || tail_cached < 100)
+    bench.fail("the loop head came from the micro-op cache " + std::to_string(head_cached) + " times and its tail " +
+               std::to_string(tail_cached) + " times");
+}
+
+// Block A hits and block B, which holds an armed address that matches no
+// instruction, is legacy-only. They alternate.
+void uoc_alternate(Bench& bench) {
+  need_cache(bench);
+  Symbols symbols = load_symbols(bench);
+  uint64_t a = symbol(bench, symbols, "alt_a");
+  uint64_t b = symbol(bench, symbols, "alt_b");
+  uint64_t armed = symbol(bench, symbols, "alt_b_armed") + 2;
+  bench.use_trace(loop_from(bench, symbols, "alt_a", 30000, coin(bench.options.seed)));
+  bench.options.mispredict = 0.02;
+  bench.options.rename_stall = 0.2;
+  bench.write_register(reg::kBkpt0, armed | reg::kBkptEnable);
+  uint64_t a_cached = 0, a_total = 0, b_total = 0;
+  bench.on_uop = [&](const ModelUop& uop, const Block&, bool correct) {
+    if (!correct) return;
+    if (uop.pc == a) {
+      a_total++;
+      if (bench.last_path()) a_cached++;
+    }
+    if (uop.pc == b) b_total++;
+  };
+  bench.execute("uoc_alternate");
+  std::printf("uoc_alternate: A from the cache %" PRIu64 " of %" PRIu64 " times, B %" PRIu64 " times from legacy\n",
+              a_cached, a_total, b_total);
+  if (a_cached * 2 < a_total) bench.fail("block A came from the micro-op cache in fewer than half its iterations");
+}
+
+// One window of ten micro-ops per iteration, at full rate.
+void uoc_ten_uops(Bench& bench) {
+  need_cache(bench);
+  Symbols symbols = load_symbols(bench);
+  bench.use_trace(loop_from(bench, symbols, "ten_loop", 40000, coin(bench.options.seed)));
+  full_rate(bench);
+  bench.execute("uoc_ten_uops");
+  if (bench.uops_from_cache() * 2 < bench.uops_from_legacy() + bench.uops_from_cache())
+    bench.fail("fewer than half the micro-ops came from the micro-op cache");
+}
+
+// A straight loop of 100 windows of six micro-ops, which fits the cache.
+void uoc_hundred_windows(Bench& bench) {
+  need_cache(bench);
+  const size_t kWindows = 100;
+  Symbols symbols = load_symbols(bench);
+  bench.use_trace(loop_from(bench, symbols, "hundred_loop", 40000, coin(bench.options.seed)));
+  bench.options.mispredict = 0.02;
+  bench.options.rename_stall = 0.2;
+  std::set<uint64_t> windows;
+  bench.on_uop = [&](const ModelUop& uop, const Block&, bool correct) {
+    if (correct && bench.last_path()) windows.insert(uop.pc >> 5);
+  };
+  bench.execute("uoc_hundred_windows");
+  std::printf("uoc_hundred_windows: %zu of %zu windows delivered from the micro-op cache\n", windows.size(), kWindows);
+  if (windows.size() < kWindows - 5)
+    bench.fail("only " + std::to_string(windows.size()) + " of the " + std::to_string(kWindows) +
+               " windows came from the micro-op cache");
+}
+
+// Snoops with new bytes of lines whose micro-ops came from the cache just
+// before. Every other snoop finds a flipped bit in the tag of every way of
+// its set, so the line is found only as a parity failure.
+void uoc_snoop_cached(Bench& bench) {
+  need_cache(bench);
+  const unsigned kRounds = 12;
+  Symbols symbols = load_symbols(bench);
+  std::vector<uint64_t> targets = {symbol(bench, symbols, "hmt_head"), symbol(bench, symbols, "hmt_mid"),
+                                   symbol(bench, symbols, "hmt_tail")};
+  bench.use_trace(loop_from(bench, symbols, "hmt_head", 60000, biased(bench.options.seed, 0.5)));
+  bench.options.mispredict = 0.02;
+  bench.options.rename_stall = 0.2;
+  auto last_cached = std::make_shared<std::map<uint64_t, uint64_t>>();  // line to cycle
+  bench.on_uop = [&bench, last_cached](const ModelUop& uop, const Block& block, bool correct) {
+    if (correct && bench.last_path()) (*last_cached)[block.line] = bench.now();
+  };
+
+  // Tag upset seen by the snoop's read alone, as in snoop_tag_parity
+  auto accepted = std::make_shared<uint64_t>(0);
+  auto snoop_set = std::make_shared<int>(-1);
+  auto flip_cycle = std::make_shared<uint64_t>(0);
+  auto restore = std::make_shared<std::map<std::string, int>>();
+  auto flips = std::make_shared<unsigned>(0);
+  bench.upset_hook = [&bench, snoop_set, restore, accepted, flip_cycle, flips](const char* name_in, int row, int) {
+    std::string text = name_in;
+    if (!is_tag_array(text)) return -1;
+    std::string key = text + "#" + std::to_string(row);
+    auto pending = restore->find(key);
+    if (pending != restore->end() && bench.now() != *flip_cycle) {
+      restore->erase(pending);
+      return 0;
+    }
+    if (*snoop_set != row || bench.now() < *accepted) return -1;
+    if (*flip_cycle < *accepted) *flip_cycle = bench.now();
+    if (bench.now() != *flip_cycle) return -1;
+    (*restore)[key] = 0;
+    (*flips)++;
+    return 0;
+  };
+
+  auto rounds = std::make_shared<unsigned>(0);
+  auto busy = std::make_shared<bool>(false);
+  auto since = std::make_shared<uint64_t>(0);
+  bench.on_cycle = [&bench, targets, last_cached, rounds, busy, since, accepted, snoop_set, kRounds] {
+    if (*busy || *rounds >= kRounds || bench.now() < *since + 500 || bench.snoop_busy() || bench.trapped() ||
+        bench.finished())
+      return;
+    uint64_t line = targets[*rounds % targets.size()] >> 6;
+    auto cached = last_cached->find(line);
+    if (cached == last_cached->end() || bench.now() > cached->second + 100) return;
+    *busy = true;
+    bool tag_upset = *rounds % 2 == 1;
+    snoop_changing(
+        bench, line,
+        [&bench, line, accepted, snoop_set, tag_upset] {
+          *accepted = bench.now();
+          if (tag_upset) *snoop_set = int(line & 255);
+          mutate_line(bench, line);
+        },
+        [&bench, rounds, busy, since, snoop_set, kRounds] {
+          *snoop_set = -1;
+          (*rounds)++;
+          *busy = false;
+          *since = bench.now();
+          if (*rounds == kRounds) bench.end_trace(4000);
+        });
+  };
+  bench.execute("uoc_snoop_cached");
+  if (*rounds < kRounds)
+    bench.fail("only " + std::to_string(*rounds) + " snoops of lines whose micro-ops came from the cache");
+  if (*flips == 0) bench.fail("no snoop tag read saw an upset");
+}
+
+// Rounds of: the head loop, cached; a loop over four lines of the same
+// instruction cache set, which evicts the head's line; a snoop with new
+// bytes of the head's line while it is absent; the head's refill, whose
+// first tag read after the fill fails parity; and a second snoop with new
+// bytes of the same line right after that read.
+void uoc_evict_parity(Bench& bench) {
+  need_cache(bench);
+  const unsigned kRounds = 6;
+  const int kHeadIterations = 150;
+  const int kConflictPasses = 5;
+  Symbols symbols = load_symbols(bench);
+  uint64_t head = symbol(bench, symbols, "evict_head");
+  uint64_t head_branch = head + 28;
+  uint64_t conflict_four = symbol(bench, symbols, "conflict_four");
+  uint64_t conflict_branch = conflict_four + 28;
+  uint64_t line = head >> 6;
+  auto counts = std::make_shared<std::pair<int, int>>(0, 0);
+  BranchChoice choose = [counts, head_branch, conflict_branch, kHeadIterations, kConflictPasses](uint64_t pc,
+                                                                                             uint64_t) {
+    if (pc == head_branch) {
+      if (++counts->first < kHeadIterations) return true;
+      counts->first = 0;
+      return false;
+    }
+    if (pc == conflict_branch) {
+      if (++counts->second < kConflictPasses) return true;
+      counts->second = 0;
+      return false;
+    }
+    return false;
+  };
+  size_t length = size_t(kRounds * 3) * (kHeadIterations * 8 + 200);
+  bench.use_trace(loop_from(bench, symbols, "evict_head", length, choose));
+  bench.options.mispredict = 0.01;
+  bench.options.rename_stall = 0.2;
+  bench.options.l2_latency = 24;
+
+  enum class Step { kCached, kConflicts, kAbsentSnoop, kRefill, kUpset, kSecondSnoop, kDone };
+  struct State {
+    Step step = Step::kCached;
+    unsigned round = 0;
+    unsigned passes = 0;
+    uint64_t requests = 0;
+    uint64_t upset_cycle = 0;
+    uint64_t delay = 0;
+    bool busy = false;
+    uint64_t head_cached = 0;
+    unsigned upsets = 0;
+  };
+  auto state = std::make_shared<State>();
+  bench.on_uop = [&bench, state, head, conflict_four](const ModelUop& uop, const Block&, bool correct) {
+    if (!correct) return;
+    if (uop.pc == head && bench.last_path()) state->head_cached++;
+    if (uop.pc == head && bench.last_path() && state->step == Step::kCached) state->step = Step::kConflicts;
+    if (uop.pc == conflict_four && state->step == Step::kConflicts && ++state->passes >= 3) {
+      state->passes = 0;
+      state->step = Step::kAbsentSnoop;
+    }
+  };
+  bench.upset_hook = [&bench, state, line](const char* name_in, int row, int) {
+    if (state->step != Step::kUpset || !is_tag_array(name_in) || row != int(line & 255)) return -1;
+    if (state->upset_cycle == 0) state->upset_cycle = bench.now();
+    if (bench.now() != state->upset_cycle) return -1;
+    state->upsets++;
+    return 0;
+  };
+  bench.on_cycle = [&bench, state, line, kRounds] {
+    State& s = *state;
+    if (s.busy || bench.finished() || bench.trapped()) return;
+    switch (s.step) {
+      case Step::kAbsentSnoop:
+        if (bench.snoop_busy()) return;
+        s.busy = true;
+        s.requests = bench.l2_requests(line);
+        snoop_changing(
+            bench, line, [&bench, line] { mutate_line(bench, line); },
+            [state] {
+              state->busy = false;
+              state->step = Step::kRefill;
+            });
+        break;
+      case Step::kRefill: {
+        // The refill has been asked for and both its beats have arrived.
+        if (bench.l2_requests(line) == s.requests) return;
+        for (const Bench::FillView& fill : bench.l2_outstanding())
+          if (fill.line == line) return;
+        s.upset_cycle = 0;
+        s.step = Step::kUpset;
+        break;
+      }
+      case Step::kUpset:
+        if (s.upset_cycle == 0) return;
+        s.delay = bench.now() + bench.random.range(0, 6);
+        s.step = Step::kSecondSnoop;
+        break;
+      case Step::kSecondSnoop:
+        if (bench.now() < s.delay || bench.snoop_busy()) return;
+        s.busy = true;
+        snoop_changing(
+            bench, line, [&bench, line] { mutate_line(bench, line); },
+            [&bench, state, kRounds] {
+              state->busy = false;
+              state->round++;
+              state->step = state->round >= kRounds ? Step::kDone : Step::kCached;
+              if (state->step == Step::kDone) bench.end_trace(2000);
+            });
+        break;
+      default:
+        break;
+    }
+  };
+  bench.execute("uoc_evict_parity");
+  std::printf("uoc_evict_parity: %u rounds, %u tag upsets, head from the cache %" PRIu64 " times\n", state->round,
+              state->upsets, state->head_cached);
+  if (state->round < kRounds) bench.fail("only " + std::to_string(state->round) + " complete rounds");
+  bool error = false;
+  uint64_t parity = bench.read_register_now(reg::kParityErrors, &error);
+  if (parity == 0) bench.fail("CNT_PARITY_ERRORS reads 0 after " + std::to_string(state->upsets) + " tag upsets");
+}
+
 struct Test {
   const char* name;
   void (*body)(Bench&);
@@ -1331,6 +2005,19 @@ const Test kTests[] = {
     {"reg_access", reg_access},
     {"random_init", random_init},
     {"decode_sweep", decode_sweep},
+    {"uoc_fuse_window", uoc_fuse_window},
+    {"uoc_fuse_page", uoc_fuse_page},
+    {"uoc_bkpt_pair", uoc_bkpt_pair},
+    {"uoc_sfence_build", uoc_sfence_build},
+    {"uoc_xlate_key", uoc_xlate_key},
+    {"uoc_empty_block", uoc_empty_block},
+    {"uoc_straddle_snoop", uoc_straddle_snoop},
+    {"uoc_tail_miss", uoc_tail_miss},
+    {"uoc_alternate", uoc_alternate},
+    {"uoc_ten_uops", uoc_ten_uops},
+    {"uoc_hundred_windows", uoc_hundred_windows},
+    {"uoc_snoop_cached", uoc_snoop_cached},
+    {"uoc_evict_parity", uoc_evict_parity},
 };
 
 }  // namespace
