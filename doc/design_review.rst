@@ -22,42 +22,44 @@ their tests are in the test plan for that unit.
        valid, so U1 matches two entries.
      - data corruption
      - The build compares its key with the set's tags and drops a duplicate.
-     - not built yet (micro-op cache)
+     - ``make test`` case ``uoc_tail_miss`` (builds bounded by the keys)
    * - R2
      - A cached and B not. A(k+1) hits and runs ahead while B(k+1) waits on
        legacy behind B(k). Each path waits for the other.
      - hang
      - Blocks carry their FTQ index and the queue takes writes only from the
        path that holds the oldest unwritten block.
-     - not built yet (path controller)
+     - ``make test`` case ``uoc_alternate``
    * - R3
      - A taken branch lands on a 32-bit instruction at halfword 15. The block
        ``[15..15]`` owns no micro-op, is never released and the FTQ fills.
      - hang
      - An entry is released when a micro-op of a younger block is taken. A
        block with no micro-op is legal on both paths.
-     - ``make test`` case ``empty_block``
+     - ``make test`` cases ``empty_block`` and ``uoc_empty_block``
    * - R4
      - Builds finish while lookups are in flight and are dropped every
        iteration, so the hit rate stays near 80%.
      - target miss
      - A finished build waits for a write slot that the path controller
        grants within a bound.
-     - not built yet (micro-op cache)
+     - ``make test`` case ``uoc_tail_miss`` and the share printed for every
+       kernel
    * - R5
      - A 10-micro-op loop across a window boundary gives two blocks per
        iteration and only 5.0 micro-ops per cycle.
      - target miss
      - Two blocks per cycle from the predictor, two lookups and two line reads
        per cycle.
-     - not built yet (micro-op cache)
+     - ``make test`` runs ``upc-crc32`` and the other ``upc`` runs
    * - R6
      - A window at stage P points at a way that a parity refill moved. Its
        entry survives a later snoop of the new way and delivers old bytes.
      - data corruption
      - Legacy blocks carry their pointer and ASID to the build buffer, and
        every invalidation marks matching blocks in flight not to be built.
-     - not built yet (micro-op cache); ``make model`` checks the rule and
+     - ``make test`` cases ``uoc_snoop_cached``, ``uoc_evict_parity`` and
+       ``uoc_sfence_build``; ``make model`` checks the rule and
        ``make model-faults`` finds it broken
    * - R7
      - The data RAMs are gated with a fill outstanding, so the tag is written
@@ -78,14 +80,14 @@ their tests are in the test plan for that unit.
        delivers 5.0 per cycle.
      - target miss
      - The packer takes lines one at a time or holds 18.
-     - not built yet (micro-op cache)
+     - ``make test`` case ``uoc_ten_uops`` (micro-ops per cycle printed)
    * - R10
      - A 64-entry window filter evicts each key of a 100-window loop before
        its second fetch, so nothing is built.
      - target miss
      - 512 one-bit entries hashed on ASID, window and start, cleared after a
        programmable interval.
-     - not built yet (micro-op cache)
+     - ``make test`` case ``uoc_hundred_windows``
    * - R11
      - U1 compare, controller logic and clock-gate enable in one cycle nearly
        fill the clock period.
@@ -100,15 +102,15 @@ their tests are in the test plan for that unit.
        acks while an entry still points at that way.
      - data corruption
      - A snoop treats every way of its set with a tag parity error as a hit.
-     - ``make test`` case ``snoop_tag_parity``; ``make model`` and
-       ``make model-faults``
+     - ``make test`` cases ``snoop_tag_parity`` and ``uoc_snoop_cached``;
+       ``make model`` and ``make model-faults``
    * - S1
      - M-mode firmware at the VA of a user loop hits the user's micro-op
        cache entries, because the key lacks the translation mode.
      - data corruption
      - The translation enable rides with the ASID, in the entry key and in
        the rule for reusing a translation.
-     - ``make test`` case ``context_switch``; micro-op cache key not built yet
+     - ``make test`` cases ``context_switch`` and ``uoc_xlate_key``
    * - S2
      - A fault micro-op at a straddler's PC does not say which of its two
        pages faulted, so the OS may fix the wrong page forever.

@@ -23,7 +23,34 @@ The harness fails a run on any of these:
 - any valid or ready output high during reset, or a ready low in the first
   cycle after reset;
 - a handshake or counter that disagrees with the harness's own count;
+- a block whose micro-ops come from both paths, or a micro-op from the
+  micro-op cache for a block with an armed breakpoint address in
+  ``[start - 2, end]``;
 - no instruction retired for 20,000 cycles (the cycle watchdog).
+
+The counters are read through the register port at the end of every run.
+CNT_UOPS_UOC, CNT_UOPS_LEGACY and CNT_INSTS must equal the harness's counts
+of micro-ops taken by path and of their instruction counts. The others are
+held to bounds the harness can count:
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - bound
+   * - CNT_IC_DATA_READS
+     - at least the cycles in which an instruction cache data macro is read,
+       at most the macro reads (both seen through ``tk_ram_upset``)
+   * - CNT_UOC_HITS
+     - at least the blocks whose micro-ops came from the micro-op cache, at
+       most CNT_UOC_LOOKUPS
+   * - CNT_UOC_BUILDS
+     - at least the distinct keys (window, ASID, translation enable, start,
+       end, carry-in) delivered from the micro-op cache
+   * - CNT_GATED_CYCLES
+     - at most CNT_CYCLES
+   * - micro-op cache counters, STATUS
+     - 0 with ``--uoc off``
 
 RTL assertions stay on in every run.
 
@@ -39,19 +66,95 @@ Runs
    * - run
      - what it drives
    * - ``kernel-NAME``
-     - each of the ten loop kernels with 5% planted mispredictions, 30%
-       rename stalls and 24-cycle L2 latency
-   * - ``kernel-crc32-uoc``
-     - crc32 with ``--uoc on`` (same design until the micro-op cache lands)
-   * - ``kernel-sort-snoop``, ``kernel-fusion-snoop``
-     - kernels with random snoops and parity upsets
-   * - ``smc-patch``
-     - self-modifying code with fence.i, snoops and parity upsets
+     - each of the ten loop kernels with the micro-op cache off, 5% planted
+       mispredictions, 30% rename stalls and 24-cycle L2 latency
+   * - ``kernel-NAME-uoc``
+     - the same runs with the micro-op cache on and the same seed
+   * - ``kernel-sort-snoop``, ``kernel-fusion-snoop`` and their ``-uoc``
+       forms
+     - kernels with random snoops and parity upsets, cache off and on
+   * - ``smc-patch``, ``smc-patch-legacy``
+     - self-modifying code with fence.i, snoops and parity upsets, cache on
+       and off
    * - ``ipc-NAME``
-     - every kernel with rename always ready, measuring instructions per
-       cycle against 3.6
+     - every kernel with the cache off and rename always ready, measuring
+       instructions per cycle against 3.6
+   * - ``upc-NAME``
+     - every kernel with the cache on, rename always ready and no planted
+       misprediction, measuring micro-ops per cycle from the cache
+   * - ``param-NAME``
+     - crc32 as in ``kernel-crc32-uoc`` on a harness built with other
+       parameters (see `Parameter builds`_)
    * - ``test-NAME``
      - the directed tests below
+
+Target measurement
+------------------
+
+``make test`` prints one line per kernel and figure, naming the target and
+whether it was met. A missed target does not fail the run and is listed in
+the README's known issues. Every figure comes from counters read through the
+register port, which the harness has checked against its own counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - runs
+     - definition
+     - target
+   * - share
+     - ``kernel-NAME-uoc``
+     - CNT_UOPS_UOC over CNT_UOPS_UOC plus CNT_UOPS_LEGACY, wrong-path
+       micro-ops included
+     - at least 85%
+   * - data reads
+     - ``kernel-NAME`` and ``kernel-NAME-uoc``
+     - CNT_IC_DATA_READS per 1,000 instructions of the program's commit
+       order, cache on against cache off
+     - at least 80% fewer
+   * - micro-ops per cycle
+     - ``upc-NAME``, ``test-uoc_ten_uops``
+     - micro-ops taken from the cache over the cycles of every hit run of 32
+       cycles or more
+     - at least 5.5
+
+A hit run is the steady state after a loop has been built. It starts in a
+cycle in which rename takes a micro-op from the micro-op cache and ends in
+the last such cycle before rename takes a legacy micro-op, or before a
+redirect or resync. Cycles inside a run in which nothing is taken count
+against it. The cycles before a run (the wake after a miss) do not, because
+the miss bound covers them. Runs shorter than 32 cycles are warm-up or loop
+exits and are left out. The line also prints how many micro-ops from the
+cache the runs cover, so that a figure from a small part of the kernel can
+be seen.
+
+Parameter builds
+----------------
+
+Each parameter point is a harness of its own, built with ``-G`` on
+``tk_frontend``, and runs crc32 with the cache on. A build compiles without
+C++ optimization in about 1.5 CPU minutes (4.5 at ``-O2``), and its run
+takes a few seconds. The builds run in ``test-top`` but stay out of
+``harness-runs``, which the mutant survey repeats for every mutant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - parameters
+   * - ``param-uc8x4``
+     - ``UC_SETS_P`` 8, ``UC_WAYS_P`` 4
+   * - ``param-uc16x8``
+     - ``UC_SETS_P`` 16, ``UC_WAYS_P`` 8
+   * - ``param-uc32x4``
+     - ``UC_SETS_P`` 32, ``UC_WAYS_P`` 4
+   * - ``param-uc64x8``
+     - ``UC_SETS_P`` 64, ``UC_WAYS_P`` 8
+   * - ``param-ftq8``, ``param-ftq16``
+     - ``FTQ_ENTRIES`` 8 and 16
+   * - ``param-uq24``
+     - ``UQ_ENTRIES`` 24
 
 Directed tests
 --------------
@@ -118,6 +221,69 @@ Directed tests
      - a random start state, compared with a second instance started from
        another random state
 
+Directed tests of the micro-op cache
+------------------------------------
+
+These run with the cache on. Each also requires that the code it aims at
+came from the cache (the path bit) before or during the case, so that a
+case the cache never reached fails rather than passing empty. Programs
+other than ``fuse`` and ``pages`` are in ``uoc.S``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``uoc_fuse_window``, ``uoc_fuse_page``
+     - a fusible pair across a window or page boundary, delivered unfused
+       from the cache
+   * - ``uoc_bkpt_pair``
+     - a pair cached fused, then BKPT0 armed on its second instruction every
+       other iteration: the first is delivered alone, and no micro-op of the
+       armed block comes from the cache
+   * - ``uoc_sfence_build``
+     - sfence.vma for ASID 5 while its first iterations are being built,
+       with a new page of other immediates, so a hit on an old entry is a
+       mismatch; ASID 7 must hit on its first block after each sfence.vma
+   * - ``uoc_xlate_key``
+     - the same VA in ASID 0, translated to a changed copy of its page and
+       untranslated, alternating; both must come from the cache and neither
+       may hit the other's entries
+   * - ``uoc_empty_block``
+     - a loop whose only taken target is a block ``[15..15]`` (R3); the
+       straddler after it must come from the cache
+   * - ``uoc_straddle_snoop``
+     - snoops with new bytes of the line that holds a cached straddler's
+       first halfword, for a sequential straddler and one behind a block
+       ``[15..15]``
+   * - ``uoc_tail_miss``
+     - loop H, M, T in lines of their own, M skipped in most iterations and
+       snooped out every 500 cycles (R1, R4): CNT_UOC_BUILDS stays within
+       the keys taken plus, per snoop, the keys of M's line, and H and T
+       come from the cache
+   * - ``uoc_alternate``
+     - a cached block and a legacy-only block alternating (R2); the second
+       is kept off the cache by an armed address on the second halfword of
+       one of its instructions, which matches no instruction
+   * - ``uoc_ten_uops``
+     - one window of ten micro-ops per iteration at full rate (R9), printing
+       micro-ops per cycle
+   * - ``uoc_hundred_windows``
+     - a loop of 100 windows of six micro-ops (R10); at least 95 windows
+       must come from the cache
+   * - ``uoc_snoop_cached``
+     - snoops with new bytes of lines whose micro-ops came from the cache
+       within 100 cycles (R6); every other snoop finds an upset in every tag
+       of its set (R12)
+   * - ``uoc_evict_parity``
+     - a cached line evicted by four lines of its set, a snoop with new
+       bytes while it is absent, its refill, an upset in the first tag read
+       after the refill, and a second snoop with new bytes 0 to 6 cycles
+       after that read
+
+Rename is held from the snoop request to its ack in the snoop tests with new
+bytes, so that every micro-op taken after the ack must carry the new bytes.
+
 Protocol model cases
 --------------------
 
@@ -145,22 +311,33 @@ a test. Those whose unit is built are covered as follows.
      - ``snoop_queued``
 
 The cases of the build model, and R7 of the message model, belong to the
-micro-op cache and the path controller. They join this plan with those units:
-a parity invalidation while the block is at D2, sfence.vma swept around the
-commit, the straddler's second pointer, the tag written before its data, a
-victim read by a lookup in flight, the H, M, T loop, and a fill outstanding
-when the idle timer reaches SLEEP_AFTER.
+micro-op cache and the path controller:
 
-Cases for units not built yet
------------------------------
+.. list-table::
+   :header-rows: 1
 
-- M-mode code at the VA of a cached user loop must miss (key with the
-  translation enable).
+   * - model fault
+     - covered by
+   * - the H, M, T loop
+     - ``uoc_tail_miss``
+   * - sfence.vma swept around the commit
+     - ``uoc_sfence_build``, at one offset per round
+   * - the straddler's second pointer
+     - ``uoc_straddle_snoop``
+   * - a parity invalidation while the block is at D2
+     - ``uoc_evict_parity`` and the ``-snoop-uoc`` kernels, by random timing
+       only
+   * - the tag written before its data, a victim read by a lookup in
+     flight, a fill outstanding when the idle timer reaches SLEEP_AFTER
+     - no directed test; only the random runs
+
+Cases not covered yet
+---------------------
+
 - First lines of a set spread over both banks, with a loop of 160 windows.
-- A breakpoint armed on the second instruction of a pair cached fused.
-- sfence.vma for one ASID during a build.
 - A wake after a run of hits longer than the idle timer's range, and the
   miss-to-I1 bound for every WAKE_CYCLES.
+- The watchdog, FORCE_LEGACY, GATE_EN and FILTER_EN settings.
 
 Known weaknesses
 ----------------
@@ -175,5 +352,9 @@ Known weaknesses
   not, so an error there would go unseen.
 - Random snoops do not change the line's bytes, so a stale micro-op built
   from the same bytes would still match the model. The ``fence_i`` test
-  rewrites the loop's lines and the ``smc-patch`` run rewrites code, which
-  covers stale bytes on those paths only.
+  rewrites the loop's lines, the ``smc-patch`` run rewrites code and the
+  snoop tests of the micro-op cache rewrite the snooped line, which covers
+  stale bytes on those paths only.
+- The instruction cache data reads are seen by the names that the
+  specification gives its arrays (``g_way[N]`` and ``u_data``). A macro of
+  another unit with the same names would be counted with them.

@@ -20,7 +20,7 @@ $(HARNESS): $(HARNESS_CXX_SOURCES) $(HARNESS_HEADERS) $(RTL_LIST) $(RTL_SOURCES)
 		> $(HARNESS_BUILD)/build.log 2>&1 || { tail -40 $(HARNESS_BUILD)/build.log; exit 1; }
 	cp $(HARNESS_BUILD)/obj/tk_harness $@
 
-.PHONY: harness test-top harness-runs
+.PHONY: harness test-top harness-runs param-runs
 harness: $(HARNESS)
 
 # DIRECTED PROGRAMS
@@ -82,6 +82,35 @@ $(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,ipc-$(loop),\
 $(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,upc-$(loop),\
 	$(call kernel_inputs,$(loop)) --uoc on --uoc-rate --mispredict 0 --seed $(SEED),$(call kernel_files,$(loop)))))
 
+# PARAMETER BUILDS
+# Each is a harness of its own and runs one kernel with the cache on. They
+# compile without optimization and with two jobs each, so that the builds
+# share the cores: a build takes about 1.5 CPU minutes this way, against 4.5
+# at -O2, and its run a few seconds.
+PARAM_BUILDS := uc8x4:UC_SETS_P=8,UC_WAYS_P=4 uc16x8:UC_SETS_P=16,UC_WAYS_P=8 \
+	uc32x4:UC_SETS_P=32,UC_WAYS_P=4 uc64x8:UC_SETS_P=64,UC_WAYS_P=8 ftq8:FTQ_ENTRIES=8 \
+	ftq16:FTQ_ENTRIES=16 uq24:UQ_ENTRIES=24
+PARAM_KERNEL := crc32
+PARAM_JOBS ?= 2
+
+param_name = $(word 1,$(subst :, ,$(1)))
+param_values = $(addprefix -G,$(subst $(comma), ,$(word 2,$(subst :, ,$(1)))))
+comma := ,
+
+define param_build
+$(HARNESS_BUILD)/param-$(1)/tk_harness: $(HARNESS_CXX_SOURCES) $(HARNESS_HEADERS) $(RTL_LIST) $(RTL_SOURCES) $(MACRO_MODELS)
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(HARNESS_VFLAGS) -CFLAGS -O0 -j $(PARAM_JOBS) $(2) -Mdir $$(@D)/obj \
+		-F $(RTL_LIST) $(MACRO_MODELS) $(abspath $(HARNESS_CXX_SOURCES)) > $$(@D)/build.log 2>&1 \
+		|| { tail -40 $$(@D)/build.log; exit 1; }
+	cp $$(@D)/obj/tk_harness $$@
+endef
+
+$(foreach build,$(PARAM_BUILDS),$(eval $(call param_build,$(call param_name,$(build)),$(call param_values,$(build)))))
+$(foreach build,$(PARAM_BUILDS),$(eval $(call harness_run,param-$(call param_name,$(build)),\
+	$(call kernel_inputs,$(PARAM_KERNEL)) $(KERNEL_UOC_FLAGS),$(call kernel_files,$(PARAM_KERNEL)),\
+	$(HARNESS_BUILD)/param-$(call param_name,$(build))/tk_harness,PARAM_STATUS)))
+
 # DIRECTED TESTS
 # Each test names the program it runs.
 DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_boundary:fuse \
@@ -102,18 +131,20 @@ $(foreach test,$(DIRECTED_TESTS),$(eval $(call harness_run,test-$(call directed_
 	+verilator+seed+$(SEED),$(call directed_program,$(test)))))
 
 harness-runs: $(HARNESS_STATUS)
+param-runs: $(PARAM_STATUS)
 
 # The runs go through a second make so that they use JOBS cores even when
-# the test target itself runs serially.
+# the test target itself runs serially. The parameter builds stay out of
+# harness-runs, which the mutant survey runs on every mutant.
 test-top: $(HARNESS) $(CASE_PROGRAMS)
 	@rm -rf $(HARNESS_RUNS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) harness-runs || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) harness-runs param-runs || true
 	@dv/harness/targets.sh $(HARNESS_RUNS) $(SW_LOOPS)
 	@passed=0; failed=0; \
-	for status in $(HARNESS_STATUS); do \
+	for status in $(HARNESS_STATUS) $(PARAM_STATUS); do \
 		run=$$(basename $$status .status); \
 		if [ ! -f $$status ]; then failed=$$((failed + 1)); \
-			echo "FAILED: $$run: no result"; continue; fi; \
+			echo "FAILED: $$run: no result, its harness did not build"; continue; fi; \
 		if [ "$$(cat $$status)" = 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); \
 			echo "FAILED: $$run: $$(grep -m1 '^FAIL' $(HARNESS_RUNS)/$$run.log || tail -1 $(HARNESS_RUNS)/$$run.log)"; fi; \
 	done; \
