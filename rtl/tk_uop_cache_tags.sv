@@ -1,0 +1,616 @@
+// Micro-op cache tags in flops: lookup, allocation, commit and invalidation.
+`include "tk_assert.svh"
+
+module tk_uop_cache_tags
+  import tk_pkg::*;
+#(
+    parameter int unsigned SETS = UC_SETS,
+    parameter int unsigned WAYS = UC_WAYS
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // U1 LOOKUP
+    input  logic    [1:0] lookup_valid_i,
+    input  uc_key_t [1:0] lookup_key_i,
+    input  logic          lookup_carry_i,
+    input  logic          lookup_taken_i,
+    output logic    [1:0] lookup_hit_o,
+    output uc_hit_t [1:0] lookup_info_o,
+
+    // PINNED WAYS
+    input logic     [UC_READ_DEPTH-1:0] pin_valid_i,
+    input uc_read_t [UC_READ_DEPTH-1:0] pin_i,
+    input logic     [              1:0] read_valid_i,
+    input uc_read_t [              1:0] read_i,
+
+    // ALLOCATION
+    input  logic                          alloc_valid_i,
+    input  uc_key_t                       alloc_key_i,
+    input  logic                          alloc_carry_in_i,
+    input  logic    [UC_LINE_COUNT_W-1:0] alloc_lines_i,
+    input  logic                          alloc_carry_out_i,
+    input  logic    [               15:0] alloc_carry_bits_i,
+    input  ic_ptr_t                       alloc_ptr_i,
+    input  logic                          alloc_prev_valid_i,
+    input  ic_ptr_t                       alloc_prev_ptr_i,
+    output logic                          alloc_duplicate_o,
+    output logic                          alloc_ok_o,
+    output uc_way_t [   UC_MAX_LINES-1:0] alloc_way_o,
+
+    // TAG COMMIT
+    input  logic commit_i,
+    input  logic cancel_i,
+    output logic commit_ok_o,
+
+    // INVALIDATION
+    input logic                 evict_valid_i,
+    input logic  [IC_SET_W-1:0] evict_set_i,
+    input logic  [ IC_WAYS-1:0] evict_ways_i,
+    input logic                 fencei_i,
+    input logic                 sfence_valid_i,
+    input logic                 sfence_all_i,
+    input asid_t                sfence_asid_i
+);
+
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned WAY_W = $clog2(WAYS);
+  localparam int unsigned TAG_W = VA_WINDOW_W - SET_W;
+  localparam int unsigned MAX_LINES = (WAYS < UC_MAX_LINES) ? WAYS : UC_MAX_LINES;
+  localparam int unsigned WAY_COUNT_W = $clog2(WAYS + UC_MAX_LINES + 1);
+  localparam int unsigned PINS = UC_READ_DEPTH + 2;
+
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [WAY_W-1:0] way_index_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [WAYS-1:0] way_mask_t;
+  typedef logic [WAY_COUNT_W-1:0] way_count_t;
+  typedef logic [UC_LINE_COUNT_W-1:0] line_count_t;
+
+  // One way. Every way of an entry holds the whole key and both pointers, so
+  // an invalidation by pointer or ASID removes whole entries by itself.
+  typedef struct packed {
+    tag_t tag;
+    asid_t asid;
+    logic xlate;
+    halfword_t start_hw;
+    halfword_t end_hw;
+  } way_key_t;
+
+  typedef struct packed {
+    line_count_t line;  // position in its entry, 0 for the head
+    line_count_t lines;
+    uc_way_t [UC_MAX_LINES-1:0] line_way;
+  } way_layout_t;
+
+  typedef struct packed {
+    way_key_t key;
+    logic carry_in;
+    way_layout_t layout;
+    logic carry_out;
+    logic [15:0] carry_bits;
+    ic_ptr_t ptr;
+    logic prev_valid;
+    ic_ptr_t prev_ptr;
+  } way_entry_t;
+
+  localparam way_count_t MAX_LINES_COUNT = way_count_t'(MAX_LINES);
+
+  // PARAMETER CHECKS
+  if (SETS < 4 || SETS > (1 << UC_SET_W) || (SETS & (SETS - 1)) != 0) begin : g_sets_check
+    $error("SETS must be a power of two from 4 to %0d", 1 << UC_SET_W);
+  end
+
+  if (WAYS < 2 || WAYS > (1 << UC_WAY_W)) begin : g_ways_check
+    $error("WAYS must be from 2 to %0d", 1 << UC_WAY_W);
+  end
+
+  // HELPERS
+  function automatic way_count_t count_ways(input way_mask_t mask);
+    way_count_t count;
+    count = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      count = count + way_count_t'(mask[w]);
+    end
+    return count;
+  endfunction
+
+  function automatic way_mask_t lowest_way(input way_mask_t mask);
+    way_mask_t first;
+    logic found;
+    first = '0;
+    found = 1'b0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (mask[w] && !found) begin
+        first[w] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    return first;
+  endfunction
+
+  // Ways are counted from start and wrap at WAYS, which need not be a power
+  // of two.
+  function automatic way_index_t way_after(input way_index_t offset, input way_index_t start);
+    logic [WAY_W:0] sum;
+    sum = (WAY_W + 1)'(offset) + (WAY_W + 1)'(start);
+    if (sum >= (WAY_W + 1)'(WAYS)) begin
+      sum = sum - (WAY_W + 1)'(WAYS);
+    end
+    return way_index_t'(sum);
+  endfunction
+
+  // Lowest set way at or above start, wrapping around
+  function automatic way_mask_t rotated_way(input way_mask_t mask, input way_index_t start);
+    way_mask_t rotated;
+    way_mask_t first;
+    way_mask_t result;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      rotated[w] = mask[way_after(way_index_t'(w), start)];
+    end
+    first  = lowest_way(rotated);
+    result = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      result[way_after(way_index_t'(w), start)] = first[w];
+    end
+    return result;
+  endfunction
+
+  function automatic uc_way_t way_number(input way_mask_t onehot);
+    uc_way_t number;
+    number = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (onehot[w]) begin
+        number = number | uc_way_t'(w);
+      end
+    end
+    return number;
+  endfunction
+
+  function automatic way_mask_t entry_ways(input line_count_t lines,
+                                           input uc_way_t [UC_MAX_LINES-1:0] line_way);
+    way_mask_t mask;
+    mask = '0;
+    for (int unsigned k = 0; k < MAX_LINES; k++) begin
+      for (int unsigned w = 0; w < WAYS; w++) begin
+        if (line_count_t'(k) < lines && line_way[k] == uc_way_t'(w)) begin
+          mask[w] = 1'b1;
+        end
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic logic lines_valid(input way_mask_t valid_row, input line_count_t lines,
+                                       input uc_way_t [UC_MAX_LINES-1:0] line_way);
+    logic all_valid;
+    all_valid = 1'b1;
+    for (int unsigned k = 1; k < MAX_LINES; k++) begin
+      for (int unsigned w = 0; w < WAYS; w++) begin
+        if (line_count_t'(k) < lines && line_way[k] == uc_way_t'(w) && !valid_row[w]) begin
+          all_valid = 1'b0;
+        end
+      end
+    end
+    return all_valid;
+  endfunction
+
+  // Head way with the key, carry-in left to the caller
+  function automatic logic key_match(input way_key_t way_key, input line_count_t line,
+                                     input uc_key_t key);
+    return line == '0 && way_key.tag == key.window[VA_WINDOW_W-1:SET_W] &&
+        way_key.asid == key.asid && way_key.xlate == key.xlate &&
+        way_key.start_hw == key.start_hw && way_key.end_hw == key.end_hw;
+  endfunction
+
+  function automatic logic pointer_hit(input ic_ptr_t ptr, input logic [IC_SET_W-1:0] set,
+                                       input logic [IC_WAYS-1:0] ways);
+    return ptr.set == set && ways[ptr.way];
+  endfunction
+
+  // STATE
+  way_entry_t entry_q[SETS][WAYS];
+  way_mask_t valid_q[SETS];
+  way_mask_t valid_d[SETS];
+  way_mask_t pending_q[SETS];  // allocated by the build, waiting for its commit
+  way_mask_t pending_d[SETS];
+  way_index_t victim_start_q;
+
+  // U1 LOOKUP
+  // Both blocks read their set and compare every way at once. Block 1 is
+  // compared for both carry-in values and chosen by block 0's result.
+  set_t [1:0] lookup_set;
+  way_entry_t lookup_row[2][WAYS];
+  way_mask_t [1:0] lookup_valid_row;
+  way_mask_t [1:0] lookup_key_match;
+  way_mask_t [1:0] lookup_lines_valid;
+  way_mask_t lookup_match0;
+  way_mask_t [1:0] lookup_match1;  // by carry-in
+  way_mask_t lookup_match1_chosen;
+  logic lookup_any0;
+  logic carry_in1;
+  uc_hit_t lookup_info0;
+  uc_hit_t lookup_info1;
+
+  for (genvar b = 0; b < 2; b++) begin : g_lookup_row
+    assign lookup_set[b] = lookup_key_i[b].window[SET_W-1:0];
+    assign lookup_valid_row[b] = valid_q[lookup_set[b]];
+    for (genvar w = 0; w < WAYS; w++) begin : g_way
+      assign lookup_row[b][w] = entry_q[lookup_set[b]][w];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned w = 0; w < WAYS; w++) begin
+        lookup_key_match[b][w] = lookup_valid_row[b][w] &&
+            key_match(lookup_row[b][w].key, lookup_row[b][w].layout.line, lookup_key_i[b]);
+        lookup_lines_valid[b][w] = lines_valid(lookup_valid_row[b], lookup_row[b][w].layout.lines,
+                                               lookup_row[b][w].layout.line_way);
+      end
+    end
+  end
+
+  // The carry bit is matched apart from the key, so one key compare serves
+  // both carry-in values of block 1.
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      lookup_match0[w] = lookup_key_match[0][w] && lookup_lines_valid[0][w] &&
+          lookup_row[0][w].carry_in == lookup_carry_i;
+      for (int unsigned c = 0; c < 2; c++) begin
+        lookup_match1[c][w] = lookup_key_match[1][w] && lookup_lines_valid[1][w] &&
+            lookup_row[1][w].carry_in == 1'(c);
+      end
+    end
+  end
+
+  // Hit fields are an AND-OR of the matching way
+  function automatic uc_hit_t hit_fields(input way_mask_t match, input way_entry_t row[WAYS]);
+    uc_hit_t info;
+    info = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (match[w]) begin
+        info.lines      = info.lines | row[w].layout.lines;
+        info.way        = info.way | row[w].layout.line_way;
+        info.carry_out  = info.carry_out | row[w].carry_out;
+        info.carry_bits = info.carry_bits | row[w].carry_bits;
+        info.ptr        = info.ptr | row[w].ptr;
+      end
+    end
+    return info;
+  endfunction
+
+  assign lookup_info0 = hit_fields(lookup_match0, lookup_row[0]);
+  assign lookup_any0 = |lookup_match0;
+  assign carry_in1 = !lookup_taken_i && lookup_any0 && lookup_info0.carry_out;
+  assign lookup_match1_chosen = carry_in1 ? lookup_match1[1] : lookup_match1[0];
+  assign lookup_info1 = hit_fields(lookup_match1_chosen, lookup_row[1]);
+
+  assign lookup_hit_o[0] = lookup_valid_i[0] && lookup_any0;
+  assign lookup_hit_o[1] = lookup_valid_i[1] && |lookup_match1_chosen;
+  assign lookup_info_o = {lookup_info1, lookup_info0};
+
+  // INVALIDATION
+  // Every way compares the notice with both of its pointers and the sfence
+  // with its ASID. The ways of an entry hold the same values, so an entry
+  // always leaves whole.
+  way_mask_t invalidate[SETS];
+
+  always_comb begin
+    for (int unsigned s = 0; s < SETS; s++) begin
+      for (int unsigned w = 0; w < WAYS; w++) begin
+        invalidate[s][w] = fencei_i ||
+            (sfence_valid_i && (sfence_all_i || entry_q[s][w].key.asid == sfence_asid_i)) ||
+            (evict_valid_i && (pointer_hit(entry_q[s][w].ptr, evict_set_i, evict_ways_i) ||
+            (entry_q[s][w].prev_valid &&
+             pointer_hit(entry_q[s][w].prev_ptr, evict_set_i, evict_ways_i))));
+      end
+    end
+  end
+
+  // ALLOCATION
+  // The build's set is examined in its write slot: duplicate check, pinned
+  // ways, the window's way budget and one way per line.
+  set_t alloc_set;
+  tag_t alloc_tag;
+  way_entry_t alloc_row[WAYS];
+  way_mask_t alloc_valid_row;
+  way_mask_t pinned;
+  way_mask_t own;  // valid ways of the build's window
+  way_mask_t head;
+  way_mask_t duplicate;
+  way_mask_t [WAYS-1:0] alloc_entry_ways;
+  way_mask_t own_evict;
+  way_mask_t victims;
+  way_mask_t available;
+  way_mask_t chosen;
+  way_mask_t [UC_MAX_LINES-1:0] line_pick;
+  way_mask_t bank_mask;
+  way_mask_t candidates;
+  way_count_t own_count;
+  way_count_t excess;
+  logic window_fit;
+  logic ways_found;
+  logic alloc_fire;
+  way_entry_t alloc_entry;
+
+  assign alloc_set = alloc_key_i.window[SET_W-1:0];
+  assign alloc_tag = alloc_key_i.window[VA_WINDOW_W-1:SET_W];
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_alloc_row
+    assign alloc_row[w] = entry_q[alloc_set][w];
+  end
+
+  assign alloc_valid_row = valid_q[alloc_set];
+
+  // Pinned ways of queued reads, and of reads entering this cycle
+  always_comb begin
+    pinned = '0;
+    for (int unsigned q = 0; q < PINS; q++) begin
+      for (int unsigned k = 0; k < UC_MAX_LINES; k++) begin
+        for (int unsigned w = 0; w < WAYS; w++) begin
+          if (q < UC_READ_DEPTH) begin
+            if (pin_valid_i[q] && pin_i[q].set == uc_set_t'(alloc_set) &&
+                line_count_t'(k) < pin_i[q].lines && pin_i[q].way[k] == uc_way_t'(w)) begin
+              pinned[w] = 1'b1;
+            end
+          end else begin
+            if (read_valid_i[q-UC_READ_DEPTH] && read_i[q-UC_READ_DEPTH].set == uc_set_t'(alloc_set)
+                && line_count_t'(k) < read_i[q-UC_READ_DEPTH].lines &&
+                read_i[q-UC_READ_DEPTH].way[k] == uc_way_t'(w)) begin
+              pinned[w] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      own[w] = alloc_valid_row[w] && alloc_row[w].key.tag == alloc_tag;
+      head[w] = alloc_row[w].layout.line == '0;
+      duplicate[w] = alloc_valid_row[w] && alloc_row[w].carry_in == alloc_carry_in_i &&
+          key_match(alloc_row[w].key, alloc_row[w].layout.line, alloc_key_i);
+      alloc_entry_ways[w] = entry_ways(alloc_row[w].layout.lines, alloc_row[w].layout.line_way);
+    end
+  end
+
+  // Window budget
+  // The window's own entries are evicted in way order until the new entry
+  // fits. A pinned entry stays, and then the build does not fit.
+  always_comb begin
+    own_count = count_ways(own);
+    excess = '0;
+    if (own_count + way_count_t'(alloc_lines_i) > MAX_LINES_COUNT) begin
+      excess = own_count + way_count_t'(alloc_lines_i) - MAX_LINES_COUNT;
+    end
+    own_evict = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (excess != '0 && own[w] && head[w] && !pinned[w]) begin
+        own_evict = own_evict | alloc_entry_ways[w];
+        if (excess > way_count_t'(alloc_row[w].layout.lines)) begin
+          excess = excess - way_count_t'(alloc_row[w].layout.lines);
+        end else begin
+          excess = '0;
+        end
+      end
+    end
+    window_fit = excess == '0;
+  end
+
+  // Way choice
+  // Line k prefers bank set[0] ^ k[0]. Free ways come first, then entries of
+  // other windows from a rotating start, then the window's own entries. A
+  // victim's other ways become free for the following lines.
+  always_comb begin
+    victims = own_evict;
+    available = ~pinned & (~alloc_valid_row | own_evict);
+    chosen = '0;
+    line_pick = '0;
+    ways_found = window_fit;
+    bank_mask = '0;
+    candidates = '0;
+    for (int unsigned k = 0; k < MAX_LINES; k++) begin
+      if (line_count_t'(k) < alloc_lines_i) begin
+        for (int unsigned w = 0; w < WAYS; w++) begin
+          bank_mask[w] = 1'(w) == (alloc_set[0] ^ k[0]);
+        end
+        candidates = available & ~chosen;
+        if (|(candidates & bank_mask)) begin
+          line_pick[k] = lowest_way(candidates & bank_mask);
+        end else if (|candidates) begin
+          line_pick[k] = lowest_way(candidates);
+        end else begin
+          candidates = alloc_valid_row & ~pinned & ~victims & ~chosen & ~own;
+          if (|(candidates & bank_mask)) begin
+            line_pick[k] = rotated_way(candidates & bank_mask, victim_start_q);
+          end else if (|candidates) begin
+            line_pick[k] = rotated_way(candidates, victim_start_q);
+          end else begin
+            candidates   = alloc_valid_row & ~pinned & ~victims & ~chosen;
+            line_pick[k] = rotated_way(candidates, victim_start_q);
+          end
+          for (int unsigned w = 0; w < WAYS; w++) begin
+            if (line_pick[k][w]) begin
+              victims   = victims | alloc_entry_ways[w];
+              available = available | (alloc_entry_ways[w] & ~pinned);
+            end
+          end
+        end
+        chosen = chosen | line_pick[k];
+        if (line_pick[k] == '0) begin
+          ways_found = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign alloc_duplicate_o = |duplicate;
+  assign alloc_ok_o = ways_found && !alloc_duplicate_o;
+  assign alloc_fire = alloc_valid_i && alloc_ok_o;
+
+  for (genvar k = 0; k < UC_MAX_LINES; k++) begin : g_alloc_way
+    assign alloc_way_o[k] = way_number(line_pick[k]);
+  end
+
+  always_comb begin
+    alloc_entry.key.tag         = alloc_tag;
+    alloc_entry.key.asid        = alloc_key_i.asid;
+    alloc_entry.key.xlate       = alloc_key_i.xlate;
+    alloc_entry.key.start_hw    = alloc_key_i.start_hw;
+    alloc_entry.key.end_hw      = alloc_key_i.end_hw;
+    alloc_entry.carry_in        = alloc_carry_in_i;
+    alloc_entry.layout.line     = '0;
+    alloc_entry.layout.lines    = alloc_lines_i;
+    alloc_entry.layout.line_way = alloc_way_o;
+    alloc_entry.carry_out       = alloc_carry_out_i;
+    alloc_entry.carry_bits      = alloc_carry_bits_i;
+    alloc_entry.ptr             = alloc_ptr_i;
+    alloc_entry.prev_valid      = alloc_prev_valid_i;
+    alloc_entry.prev_ptr        = alloc_prev_ptr_i;
+  end
+
+  // TAG WRITE
+  always_ff @(posedge clk_i) begin
+    if (alloc_fire) begin
+      for (int unsigned k = 0; k < MAX_LINES; k++) begin
+        for (int unsigned w = 0; w < WAYS; w++) begin
+          if (line_pick[k][w]) begin
+            entry_q[alloc_set][w] <= alloc_entry;
+            entry_q[alloc_set][w].layout.line <= line_count_t'(k);
+          end
+        end
+      end
+    end
+  end
+
+  // VALID AND PENDING BITS
+  // The allocated ways stay pending until the commit after the last data
+  // write. Invalidations clear pending ways like valid ones, which cancels the
+  // commit of a build whose pointers or ASID they hit.
+  always_comb begin
+    commit_ok_o = 1'b0;
+    for (int unsigned s = 0; s < SETS; s++) begin
+      valid_d[s]   = valid_q[s];
+      pending_d[s] = pending_q[s];
+      if (commit_i) begin
+        valid_d[s] = valid_d[s] | pending_q[s];
+      end
+      if (commit_i || cancel_i) begin
+        pending_d[s] = '0;
+      end
+      if (alloc_fire && alloc_set == set_t'(s)) begin
+        valid_d[s] = valid_d[s] & ~victims;
+      end
+      valid_d[s]   = valid_d[s] & ~invalidate[s];
+      pending_d[s] = pending_d[s] & ~invalidate[s];
+      if (alloc_fire && alloc_set == set_t'(s)) begin
+        pending_d[s] = pending_d[s] | chosen;
+      end
+      commit_ok_o = commit_ok_o | (commit_i && |(pending_q[s] & ~invalidate[s]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < SETS; s++) begin
+        valid_q[s]   <= '0;
+        pending_q[s] <= '0;
+      end
+      victim_start_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < SETS; s++) begin
+        valid_q[s]   <= valid_d[s];
+        pending_q[s] <= pending_d[s];
+      end
+      if (alloc_fire) begin
+        victim_start_q <= way_after(way_index_t'(1), victim_start_q);
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic duplicate_entry;
+  logic split_entry;
+  logic window_over;
+  logic pending_spread;
+  way_count_t window_ways;
+  way_mask_t entry_mask;
+  int unsigned pending_sets;
+  logic hit_lines_legal;
+
+  assign hit_lines_legal = lookup_info_o[0].lines != '0 &&
+      int'(lookup_info_o[0].lines) <= int'(MAX_LINES);
+
+  // Invariants over the whole array
+  always_comb begin
+    duplicate_entry = 1'b0;
+    split_entry = 1'b0;
+    window_over = 1'b0;
+    pending_sets = 0;
+    window_ways = '0;
+    entry_mask = '0;
+    for (int unsigned s = 0; s < SETS; s++) begin
+      if (pending_q[s] != '0) begin
+        pending_sets = pending_sets + 1;
+      end
+      for (int unsigned w = 0; w < WAYS; w++) begin
+        if (valid_q[s][w]) begin
+          window_ways = '0;
+          for (int unsigned v = 0; v < WAYS; v++) begin
+            if (valid_q[s][v] && entry_q[s][v].key.tag == entry_q[s][w].key.tag) begin
+              window_ways = window_ways + way_count_t'(1);
+            end
+            if (v > w && valid_q[s][v] && entry_q[s][w].layout.line == '0 &&
+                entry_q[s][v].layout.line == '0 && entry_q[s][v].key == entry_q[s][w].key &&
+                entry_q[s][v].carry_in == entry_q[s][w].carry_in) begin
+              duplicate_entry = 1'b1;
+            end
+          end
+          if (window_ways > MAX_LINES_COUNT) begin
+            window_over = 1'b1;
+          end
+          entry_mask = entry_ways(entry_q[s][w].layout.lines, entry_q[s][w].layout.line_way);
+          if ((entry_mask & ~valid_q[s]) != '0) begin
+            split_entry = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign pending_spread = pending_sets > 1;
+
+  `TK_ASSERT(NoDuplicateEntry, !duplicate_entry)
+  `TK_ASSERT(EntryLinesValidTogether, !split_entry)
+  `TK_ASSERT(WindowWayBudget, !window_over)
+  `TK_ASSERT(PendingOneBuild, !pending_spread)
+
+  // Lookup
+  `TK_ASSERT(LookupOneHit0, $onehot0(lookup_match0))
+  `TK_ASSERT(LookupOneHit1, $onehot0(lookup_match1_chosen))
+  `TK_ASSERT(LookupSecondNeedsFirst, lookup_valid_i[1] |-> lookup_valid_i[0])
+  `TK_ASSERT(LookupHitLines, lookup_hit_o[0] |-> hit_lines_legal)
+
+  // Allocation
+  `TK_ASSERT(AllocNotPinned, alloc_fire |-> (chosen & pinned) == '0)
+  `TK_ASSERT(AllocLines,
+             alloc_valid_i |-> alloc_lines_i != '0 && int'(alloc_lines_i) <= int'(MAX_LINES))
+  `TK_ASSERT(AllocNoPendingBuild, alloc_valid_i |-> !commit_i && !cancel_i)
+  `TK_ASSERT(AllocWindowBudget, alloc_fire |-> count_ways(own & ~victims
+                                ) + way_count_t'(alloc_lines_i) <= MAX_LINES_COUNT)
+  `TK_ASSERT(CommitAndCancelApart, !(commit_i && cancel_i))
+
+  `TK_ASSERT_KNOWN(LookupHitKnown, lookup_hit_o)
+  `TK_ASSERT_KNOWN(AllocResultKnown, alloc_valid_i ? {alloc_duplicate_o, alloc_ok_o} : 2'b00)
+
+  `TK_COVER(CoverSecondWithCarry, lookup_hit_o[1] && carry_in1)
+  `TK_COVER(CoverOwnEviction, alloc_fire && own_evict != '0)
+  `TK_COVER(CoverVictim, alloc_fire && (victims & ~own_evict) != '0)
+  `TK_COVER(CoverPinnedRefusal, alloc_valid_i && !alloc_duplicate_o && !ways_found)
+  `TK_COVER(CoverCommitCancelled, commit_i && !commit_ok_o)
+`endif
+
+endmodule
