@@ -29,6 +29,7 @@ $(shell mkdir -p $(BUILD))
 -include dv/model/model.mk
 -include dv/tests.mk
 -include dv/aligner/aligner.mk
+-include dv/uop_cache/uop_cache.mk
 -include dv/murphi/model.mk
 include syn/synth.mk
 include tools/tools.mk
@@ -46,6 +47,11 @@ endif
 ifeq ($(wildcard dv/aligner/aligner.mk),)
 test-aligner:
 	$(call missing_fragment,dv/aligner/aligner.mk)
+endif
+
+ifeq ($(wildcard dv/uop_cache/uop_cache.mk),)
+test-uop-cache:
+	$(call missing_fragment,dv/uop_cache/uop_cache.mk)
 endif
 
 ifeq ($(wildcard dv/model/model.mk),)
@@ -74,7 +80,7 @@ lint-slang:
 	slang -f rtl/lint/slang.f -F $(RTL_LIST) $(MACRO_MODELS)
 
 # TESTS
-test: model-check test-aligner test-top
+test: model-check test-aligner test-uop-cache test-top
 
 sim4:
 	$(MAKE) test BUILD=$(BUILD)/sim4 VERILATOR='$(SIM4_VERILATOR)'

@@ -1,0 +1,527 @@
+#include "uc_model.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace uc {
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
+  return text;
+}
+
+bool Uop::operator==(const Uop& o) const {
+  return pc == o.pc && length == o.length && count == o.count && fuse == o.fuse &&
+         unit == o.unit && op == o.op && rd == o.rd && rs1 == o.rs1 && rs2 == o.rs2 &&
+         rs3 == o.rs3 && rd_file == o.rd_file && rs1_file == o.rs1_file &&
+         rs2_file == o.rs2_file && rs3_file == o.rs3_file && imm == o.imm && exc == o.exc &&
+         exc_high == o.exc_high && path == o.path && seq == o.seq;
+}
+
+std::string Uop::str() const {
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "pc %s len %u count %u fuse %u unit %u op %u rd %u rs %u/%u/%u files %u%u%u%u "
+                "imm %s exc %u%s path %u seq %u",
+                hex(pc).c_str(), length, count, fuse, unit, op, rd, rs1, rs2, rs3, rd_file,
+                rs1_file, rs2_file, rs3_file, hex(imm).c_str(), exc, exc_high ? " high" : "",
+                path, seq);
+  return text;
+}
+
+std::string Key::str() const {
+  char text[120];
+  std::snprintf(text, sizeof text, "window %s asid %u xlate %u [%u..%u] carry %u",
+                hex(window).c_str(), asid, xlate, start, end, carry);
+  return text;
+}
+
+Model::Model(unsigned sets, unsigned ways) : sets_(sets), ways_(ways) {}
+
+// STATE QUERIES
+const Entry* Model::find(const Key& key) const {
+  auto found = entries_.find(key);
+  return found == entries_.end() ? nullptr : &found->second;
+}
+
+unsigned Model::occupied(unsigned set) const {
+  unsigned lines = 0;
+  for (const auto& [key, entry] : entries_)
+    if (set_of(key.window) == set) lines += entry.lines;
+  return lines;
+}
+
+bool Model::is_candidate(unsigned seq) const {
+  const Row& row = rows_[seq % kRows];
+  return row.valid && row.block.seq == seq && row.candidate != Tri::kNo;
+}
+
+bool Model::capture_settled() const {
+  if (!build_) return now_ > settle_after_;
+  if (build_->drop != Tri::kNo) return false;
+  return build_->phase == Phase::kFinished || build_->phase == Phase::kCapturing;
+}
+
+// CYCLE INPUTS
+void Model::begin(uint64_t cycle) {
+  now_ = cycle;
+  dying_.clear();
+  notices_.clear();
+  sfence_ = sfence_all_ = fencei_ = bkpt_ = false;
+  flush_ = redirect_ = grant_ = false;
+  errors_.clear();
+}
+
+void Model::remove(std::map<Key, Entry>::iterator it) {
+  dying_[it->first] = it->second;
+  entries_.erase(it);
+  ++stats.invalidated;
+}
+
+void Model::evict(unsigned set, unsigned ways) {
+  notices_.push_back({set, ways});
+  for (auto it = entries_.begin(); it != entries_.end();) {
+    const Entry& entry = it->second;
+    bool hit = entry.ptr.hit_by(set, ways) ||
+               (entry.key.carry && entry.prev_valid && entry.prev.hit_by(set, ways));
+    auto next = std::next(it);
+    if (hit) remove(it);
+    it = next;
+  }
+}
+
+void Model::sfence(bool all, unsigned asid) {
+  sfence_ = true;
+  sfence_all_ = all;
+  sfence_asid_ = asid;
+  for (auto it = entries_.begin(); it != entries_.end();) {
+    auto next = std::next(it);
+    if (all || it->first.asid == asid) {
+      // An entry fetched without translation may or may not count as the ASID's
+      if (!all && !it->first.xlate) {
+        it->second.sure = false;
+      } else {
+        remove(it);
+      }
+    }
+    it = next;
+  }
+}
+
+void Model::fencei() {
+  fencei_ = true;
+  while (!entries_.empty()) remove(entries_.begin());
+}
+
+void Model::bkpt_write() { bkpt_ = true; }
+
+void Model::flush(bool redirect) {
+  flush_ = true;
+  redirect_ = redirect_ || redirect;
+}
+
+void Model::reset() {
+  entries_.clear();
+  dying_.clear();
+  rows_ = {};
+  build_.reset();
+  stopped_ = false;
+  settle_after_ = now_ + 1;
+  filter_.clear();
+  filter_count_ = 0;
+  notices_.clear();
+  last_notices_.clear();
+}
+
+// LOOKUP
+Expect Model::lookup(const Key& key) const {
+  Expect expect;
+  auto found = entries_.find(key);
+  if (found != entries_.end()) {
+    expect.hit = found->second.sure ? Tri::kYes : Tri::kMaybe;
+    expect.entry = found->second;
+    return expect;
+  }
+  auto dying = dying_.find(key);
+  if (dying != dying_.end()) {
+    expect.hit = Tri::kMaybe;
+    expect.entry = dying->second;
+    return expect;
+  }
+  if (build_ && build_->phase == Phase::kGranted && build_->entry.key == key) {
+    expect.hit = Tri::kMaybe;
+    expect.entry = build_->entry;
+  }
+  return expect;
+}
+
+void Model::lookup_result(const Key& key, bool hit) {
+  auto found = entries_.find(key);
+  if (found == entries_.end() || found->second.sure) return;
+  if (hit) {
+    found->second.sure = true;
+  } else {
+    entries_.erase(found);
+  }
+}
+
+// IN-FLIGHT TABLE
+void Model::uoc_block(unsigned seq) { rows_[seq % kRows] = Row{}; }
+
+void Model::legacy(const LegacyBlock& block) {
+  Row& row = rows_[block.seq % kRows];
+  row = Row{};
+  row.valid = true;
+  row.block = block;
+
+  // Reuse filter
+  auto hashed = std::make_tuple(block.key.asid, block.key.window, block.key.start);
+  bool seen = filter_.count(hashed) != 0;
+  filter_.insert(hashed);
+  if (++filter_count_ >= filter_interval && filter_interval != 0) {
+    filter_.clear();
+    filter_count_ = 0;
+  }
+  Tri filter = !filter_en ? Tri::kYes : seen ? Tri::kYes : strict_filter ? Tri::kNo : Tri::kMaybe;
+
+  bool eligible = uoc_en && !block.legacy_only && block.fault == 0 && !stopped_;
+  row.candidate = eligible ? filter : Tri::kNo;
+}
+
+void Model::window(const WindowReport& report) {
+  Row& row = rows_[report.seq % kRows];
+  if (!row.valid || row.block.seq != report.seq) {
+    errors_.push_back("bench: window report for seq " + std::to_string(report.seq) +
+                      " without a legacy block");
+    return;
+  }
+  row.window_seen = true;
+  row.report = report;
+
+  // The window left the cache one cycle after its I2, so the notice of the
+  // cycle before also applies to it
+  for (const Notice& notice : last_notices_) {
+    if (report.ptr.hit_by(notice.set, notice.ways)) row.mark = Tri::kYes;
+    if (report.prev_valid && report.prev.hit_by(notice.set, notice.ways)) row.prev_marked = true;
+  }
+}
+
+void Model::apply_notice_to_rows(const Notice& notice) {
+  for (Row& row : rows_) {
+    if (row.valid && row.block.carry_ptr_valid && row.block.carry_ptr.hit_by(notice.set, notice.ways))
+      row.prev_marked = true;
+    if (!row.valid || !row.window_seen) continue;
+    if (row.report.ptr.hit_by(notice.set, notice.ways)) row.mark = Tri::kYes;
+    if (row.report.prev_valid && row.report.prev.hit_by(notice.set, notice.ways))
+      row.prev_marked = true;
+  }
+}
+
+// BUILD BUFFER
+void Model::build_uop(const Uop& uop) {
+  Row& row = rows_[uop.seq % kRows];
+  if (!row.valid || row.block.seq != uop.seq) {
+    errors_.push_back("bench: micro-op for seq " + std::to_string(uop.seq) +
+                      " without a legacy block");
+    return;
+  }
+  if (build_ && build_->phase == Phase::kCapturing && build_->seq == uop.seq) {
+    build_->uops.push_back(uop);
+    if (uop.exc != kExcNone && uop.exc != kExcPartial) drop_build(Tri::kYes, "exception", true);
+    if (build_->uops.size() > kLineUops * line_limit()) drop_build(Tri::kYes, "too many lines", true);
+    return;
+  }
+  if (row.started) return;
+  row.started = true;
+  if (row.candidate == Tri::kNo || stopped_) return;
+  if (build_ || now_ <= settle_after_) {
+    if (!capture_settled()) ++stats.ambiguous_starts;
+    return;
+  }
+  build_ = Build{};
+  build_->seq = uop.seq;
+  build_->row = row;
+  build_->uops.push_back(uop);
+  apply_marks();
+  if (uop.exc != kExcNone && uop.exc != kExcPartial) drop_build(Tri::kYes, "exception", true);
+  ++stats.captures;
+}
+
+void Model::build_done(unsigned seq) {
+  Row& row = rows_[seq % kRows];
+  if (!row.valid || row.block.seq != seq) {
+    errors_.push_back("bench: done report for seq " + std::to_string(seq) +
+                      " without a legacy block");
+    return;
+  }
+  if (build_ && build_->phase == Phase::kCapturing && build_->seq == seq) {
+    build_->row = row;
+    finish_build();
+    return;
+  }
+  if (row.started) return;
+  row.started = true;
+  if (row.candidate == Tri::kNo || stopped_) return;
+  if (build_ || now_ <= settle_after_) {
+    if (!capture_settled()) ++stats.ambiguous_starts;
+    return;
+  }
+  // A block with no micro-op starts and ends in its done report
+  build_ = Build{};
+  build_->seq = seq;
+  build_->row = row;
+  ++stats.captures;
+  finish_build();
+}
+
+void Model::drop_build(Tri how, const std::string& why, bool event) {
+  if (!build_ || how == Tri::kNo) return;
+  if (how == Tri::kYes && build_->drop != Tri::kYes) {
+    // A build already doubtful may never have been captured, so it owes no pulse
+    build_->abort_event = event && build_->drop == Tri::kNo;
+    build_->drop = Tri::kYes;
+    build_->decided_at = now_;
+    build_->reason = why;
+  } else if (build_->drop == Tri::kNo) {
+    build_->drop = Tri::kMaybe;
+    build_->decided_at = now_;
+    build_->reason = why;
+  }
+}
+
+Entry Model::make_entry(const Build& build) const {
+  Entry entry;
+  entry.key = build.row.block.key;
+  entry.key.carry = build.carry;
+  entry.uops = build.uops;
+  entry.lines = lines_for(build.uops.size());
+  uint64_t base = build.row.block.key.window << 5;
+  bool ends_at_14 = build.uops.empty()
+                        ? true
+                        : build.uops.back().pc + build.uops.back().length == base + 30;
+  entry.carry_out = !build.row.block.taken && build.row.block.key.end == 15 && ends_at_14;
+  entry.carry_bits = build.row.report.halfword15;
+  entry.ptr = build.row.report.ptr;
+  entry.prev_valid = build.carry && build.row.report.prev_valid;
+  entry.prev = build.row.report.prev;
+  return entry;
+}
+
+// Marks that the buffer can see as soon as the block's carry-in is known
+void Model::apply_marks() {
+  Build& build = *build_;
+  const Row& row = rows_[build.seq % kRows];
+  if (!row.valid || row.block.seq != build.seq) return;
+  build.row = row;
+  uint64_t window = row.block.key.window;
+  bool known = !build.uops.empty() || build.phase != Phase::kCapturing;
+  bool carry = !build.uops.empty() && (build.uops.front().pc >> 5) != window;
+  drop_build(row.mark, "marked in flight", false);
+  if (row.prev_marked && known) drop_build(carry ? Tri::kYes : Tri::kMaybe, "previous line", false);
+  if (carry) {
+    const Row& before = rows_[(build.seq + kSeqModulo - 1) % kRows];
+    if (before.valid && before.block.seq == (build.seq + kSeqModulo - 1) % kSeqModulo)
+      drop_build(before.mark, "previous block marked", false);
+  }
+}
+
+void Model::finish_build() {
+  Build& build = *build_;
+  const Row& row = build.row;
+  uint64_t window = row.block.key.window;
+  build.carry = !build.uops.empty() && (build.uops.front().pc >> 5) != window;
+  build.phase = Phase::kFinished;
+  build.finished_at = now_;
+  ++stats.finished;
+
+  if (!row.window_seen) errors_.push_back("bench: done report before the window report");
+  for (const Uop& uop : build.uops)
+    if (uop.exc != kExcNone && uop.exc != kExcPartial) drop_build(Tri::kYes, "exception", true);
+  if (lines_for(build.uops.size()) > line_limit()) drop_build(Tri::kYes, "too many lines", true);
+  apply_marks();
+  if (stopped_) drop_build(Tri::kYes, "builds stopped by sfence.vma", false);
+  build.entry = make_entry(build);
+}
+
+void Model::grant() { grant_ = true; }
+
+bool Model::build_hit_by_notice(const Notice& notice, Tri& how) const {
+  const Row& row = build_->row;
+  how = Tri::kNo;
+  bool carry_line = row.block.carry_ptr_valid && row.block.carry_ptr.hit_by(notice.set, notice.ways);
+  if (!row.window_seen && !carry_line) return false;
+  if (row.window_seen && row.report.ptr.hit_by(notice.set, notice.ways)) how = Tri::kYes;
+  if (how == Tri::kNo && (carry_line || (row.window_seen && row.report.prev_valid &&
+                                         row.report.prev.hit_by(notice.set, notice.ways)))) {
+    bool carry_known = build_->phase != Phase::kCapturing || !build_->uops.empty();
+    bool carry = !build_->uops.empty() && (build_->uops.front().pc >> 5) != row.block.key.window;
+    how = carry_known && !carry ? Tri::kMaybe : carry_known ? Tri::kYes : Tri::kMaybe;
+  }
+  return how != Tri::kNo;
+}
+
+void Model::make_unsure(unsigned set) {
+  for (auto& [key, entry] : entries_)
+    if (set_of(key.window) == set) entry.sure = false;
+}
+
+// CYCLE END
+void Model::apply_causes() {
+  for (const Notice& notice : notices_) {
+    Tri how;
+    if (build_ && build_hit_by_notice(notice, how))
+      drop_build(how, "eviction notice", build_->phase == Phase::kGranted && how == Tri::kYes);
+  }
+  if (sfence_ && build_) {
+    bool match = sfence_all_ || build_->row.block.key.asid == sfence_asid_;
+    if (build_->phase == Phase::kGranted)
+      drop_build(match ? Tri::kYes : Tri::kMaybe, "sfence.vma", match);
+    else
+      drop_build(Tri::kYes, "sfence.vma", build_->phase == Phase::kFinished);
+  }
+  if (fencei_) drop_build(Tri::kYes, "fence.i", true);
+  if (bkpt_ && build_) {
+    drop_build(build_->phase == Phase::kGranted ? Tri::kMaybe : Tri::kYes, "breakpoint write",
+               build_->phase != Phase::kGranted);
+  }
+  if (flush_ && build_ && build_->phase == Phase::kCapturing) {
+    drop_build(Tri::kYes, "flush before the done report", true);
+    build_->flushed = true;
+  }
+}
+
+void Model::apply_grant() {
+  ++stats.grants;
+  if (!build_ || build_->phase != Phase::kFinished) {
+    errors_.push_back("slot_req_o high with no finished build waiting");
+    return;
+  }
+  build_->phase = Phase::kGranted;
+  build_->granted_at = now_;
+  const Key& key = build_->entry.key;
+  auto found = entries_.find(key);
+  if (found != entries_.end()) {
+    drop_build(found->second.sure ? Tri::kYes : Tri::kMaybe, "duplicate", true);
+  } else if (dying_.count(key)) {
+    drop_build(Tri::kMaybe, "duplicate", false);
+  }
+  if (build_->drop != Tri::kYes) {
+    unsigned set = set_of(key.window);
+    unsigned window_lines = 0;
+    for (const auto& [other, entry] : entries_)
+      if (other.window == key.window) window_lines += entry.lines;
+    unsigned lines = build_->entry.lines;
+    if (occupied(set) + lines > ways_ || window_lines + lines > line_limit()) {
+      // Victims are free to choose, and a set whose ways are pinned by reads
+      // may leave the build no way at all
+      make_unsure(set);
+      drop_build(Tri::kMaybe, "no free way", false);
+    }
+  }
+}
+
+std::vector<std::string> Model::end(bool slot_req, bool built, bool aborted) {
+  // This cycle's causes may show in aborted_o at once; built_o reflects the
+  // state the cycle started with
+  Tri drop_at_start = build_ ? build_->drop : Tri::kNo;
+  bool granted_at_start = build_ && build_->phase == Phase::kGranted;
+  std::string reason_at_start = build_ ? build_->reason : "";
+  apply_causes();
+  if (grant_) apply_grant();
+
+  if (built && aborted) errors_.push_back("built_o and aborted_o in the same cycle");
+  if (built) {
+    if (!build_ || !granted_at_start) {
+      errors_.push_back("built_o without a granted build");
+    } else if (drop_at_start == Tri::kYes) {
+      errors_.push_back("built_o for a build that must be dropped (" + reason_at_start + ")");
+      build_.reset();
+    } else if (now_ < build_->granted_at + 1) {
+      errors_.push_back("built_o in the grant cycle, before any line was written");
+      build_.reset();
+    } else {
+      Entry entry = build_->entry;
+      entry.sure = drop_at_start == Tri::kNo;
+      entries_[entry.key] = entry;
+      ++stats.built;
+      build_.reset();
+      // A build made valid in this cycle still meets this cycle's invalidations
+      for (const Notice& notice : notices_) evict(notice.set, notice.ways);
+      if (sfence_) sfence(sfence_all_, sfence_asid_);
+      if (fencei_) fencei();
+    }
+    settle_after_ = now_ + 1;
+  } else if (aborted) {
+    if (build_ && build_->drop != Tri::kNo) {
+      ++stats.aborted;
+      if (build_->reason == "duplicate") ++stats.duplicates;
+      build_.reset();
+    } else if (build_) {
+      errors_.push_back(std::string("aborted_o for a build that must complete (") +
+                        (build_->phase == Phase::kCapturing ? "capturing seq " + std::to_string(build_->seq)
+                                                            : build_->entry.key.str()) +
+                        ")");
+      build_.reset();
+    } else if (silent_drop_at_ != 0 && now_ <= silent_drop_at_ + 12) {
+      // A build the model let go silently may report late
+      ++stats.aborted;
+    } else if (stopped_ || now_ <= unstopped_at_ + 12) {
+      // While builds are stopped the buffer may capture and drop on its own
+      ++stats.aborted;
+    } else {
+      errors_.push_back("aborted_o with no build in progress");
+    }
+    settle_after_ = now_ + 1;
+  }
+
+  // In-flight table
+  for (const Notice& notice : notices_) apply_notice_to_rows(notice);
+  if (sfence_) {
+    for (Row& row : rows_)
+      if (row.valid && (sfence_all_ || row.block.key.asid == sfence_asid_)) row.mark = Tri::kYes;
+    stopped_ = true;
+  }
+  if (flush_) {
+    for (Row& row : rows_) row = Row{};
+    if (redirect_ && stopped_) {
+      stopped_ = false;
+      unstopped_at_ = now_;
+    }
+  }
+
+  // Deadlines
+  if (build_) {
+    Build& build = *build_;
+    if (slot_req) build.requested = true;
+    if (build.phase == Phase::kFinished && build.drop == Tri::kNo && !build.requested &&
+        now_ > build.finished_at + 8) {
+      errors_.push_back("finished build of " + build.entry.key.str() +
+                        " never raised slot_req_o");
+      build_.reset();
+      settle_after_ = now_ + 1;
+    } else if (build.phase == Phase::kGranted && now_ > build.granted_at + build.entry.lines + 6) {
+      errors_.push_back("granted build of " + build.entry.key.str() +
+                        " gave neither built_o nor aborted_o");
+      build_.reset();
+      settle_after_ = now_ + 1;
+    } else if (build.phase != Phase::kGranted && build.drop != Tri::kNo && !slot_req) {
+      // A dropped build may leave without asking for its slot
+      bool capture_over = build.phase == Phase::kFinished || build.flushed;
+      uint64_t since = std::max(build.finished_at, build.decided_at);
+      unsigned wait = build.abort_event ? 10 : build.drop == Tri::kMaybe ? 8 : 3;
+      if (capture_over && now_ >= since + wait) {
+        if (build.abort_event)
+          errors_.push_back("no aborted_o for a build dropped by " + build.reason);
+        build_.reset();
+        settle_after_ = now_ + 1;
+        silent_drop_at_ = now_;
+      }
+    }
+  }
+
+  last_notices_ = notices_;
+  return errors_;
+}
+
+}  // namespace uc

@@ -1,0 +1,250 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <map>
+#include <optional>
+#include <set>
+#include <string>
+#include <tuple>
+#include <vector>
+
+namespace uc {
+
+constexpr unsigned kLineUops = 6;
+constexpr unsigned kMaxLines = 3;
+constexpr unsigned kRows = 32;  // in-flight table, one row per FTQ index
+constexpr unsigned kSeqModulo = 64;
+constexpr unsigned kIcSets = 256;
+constexpr unsigned kIcWays = 4;
+
+enum Exc : unsigned {
+  kExcNone = 0,
+  kExcPage = 1,
+  kExcAccess = 2,
+  kExcIllegal = 3,
+  kExcBreakpoint = 4,
+  kExcPartial = 5,
+};
+
+// Outcome that the documents leave open or that depends on timing they do
+// not fix
+enum class Tri { kNo, kMaybe, kYes };
+
+struct Uop {
+  uint64_t pc = 0;
+  unsigned length = 2;
+  unsigned count = 1;
+  unsigned fuse = 0;
+  unsigned unit = 0;
+  unsigned op = 0;
+  unsigned rd = 0, rs1 = 0, rs2 = 0, rs3 = 0;
+  unsigned rd_file = 0, rs1_file = 0, rs2_file = 0, rs3_file = 0;
+  uint32_t imm = 0;
+  unsigned exc = kExcNone;
+  bool exc_high = false;
+  unsigned path = 0;
+  unsigned seq = 0;
+
+  bool operator==(const Uop& other) const;
+  bool operator!=(const Uop& other) const { return !(*this == other); }
+  std::string str() const;
+};
+
+struct Pointer {
+  unsigned set = 0;
+  unsigned way = 0;
+  bool operator==(const Pointer& other) const { return set == other.set && way == other.way; }
+  bool hit_by(unsigned notice_set, unsigned notice_ways) const {
+    return set == notice_set && ((notice_ways >> way) & 1u);
+  }
+};
+
+struct Key {
+  uint64_t window = 0;
+  unsigned asid = 0;
+  bool xlate = false;
+  unsigned start = 0;
+  unsigned end = 15;
+  bool carry = false;
+
+  auto tie() const { return std::tie(window, asid, xlate, start, end, carry); }
+  bool operator<(const Key& other) const { return tie() < other.tie(); }
+  bool operator==(const Key& other) const { return tie() == other.tie(); }
+  std::string str() const;
+};
+
+struct Entry {
+  Key key;
+  std::vector<Uop> uops;  // as the decoder wrote them
+  unsigned lines = 1;
+  bool carry_out = false;
+  unsigned carry_bits = 0;
+  Pointer ptr;
+  bool prev_valid = false;  // only for a carry-in entry whose straddler began in another line
+  Pointer prev;
+  bool sure = true;  // false once it may have been evicted or invalidated
+};
+
+struct Expect {
+  Tri hit = Tri::kNo;
+  std::optional<Entry> entry;  // what a hit must return
+};
+
+// What U1 reports for a block sent to the legacy path
+struct LegacyBlock {
+  unsigned seq = 0;
+  Key key;  // carry is not known yet and is ignored
+  bool taken = false;
+  bool legacy_only = false;
+  unsigned fault = 0;
+  bool carry_ptr_valid = false;  // U1 handed over a halfword from a cached entry
+  Pointer carry_ptr;             // the line that halfword was built from
+};
+
+// What the instruction cache reports for the window of a legacy block
+struct WindowReport {
+  unsigned seq = 0;
+  Pointer ptr;
+  bool prev_valid = false;
+  Pointer prev;
+  unsigned halfword15 = 0;
+};
+
+struct ModelStats {
+  uint64_t captures = 0, finished = 0, built = 0, aborted = 0, duplicates = 0, grants = 0,
+           invalidated = 0, ambiguous_starts = 0;
+};
+
+// Reference model of the micro-op cache: entries, invalidation, the
+// in-flight table, the build buffer and the reuse filter. Replacement is
+// free, so the model never predicts which entry a full set evicts. It keeps
+// such entries as unsure, and accepts a miss on them but never wrong data.
+class Model {
+ public:
+  Model(unsigned sets, unsigned ways);
+
+  unsigned sets() const { return sets_; }
+  unsigned ways() const { return ways_; }
+  unsigned set_of(uint64_t window) const { return unsigned(window & (sets_ - 1)); }
+  unsigned line_limit() const { return ways_ < kMaxLines ? ways_ : kMaxLines; }
+  static unsigned lines_for(size_t uops) {
+    return uops == 0 ? 1 : unsigned((uops + kLineUops - 1) / kLineUops);
+  }
+
+  // Configuration
+  bool uoc_en = true;
+  bool filter_en = false;
+  unsigned filter_interval = 4096;
+  bool strict_filter = true;  // a block the filter has not seen is never built
+
+  // CYCLE
+  // Each cycle the bench calls begin(), then the invalidation inputs, then
+  // lookup() and lookup_result(), then the remaining inputs, then end() with
+  // the unit's build outputs.
+  void begin(uint64_t cycle);
+
+  void evict(unsigned set, unsigned ways);
+  void sfence(bool all, unsigned asid);
+  void fencei();
+  void bkpt_write();
+  void flush(bool redirect);
+  void reset();
+
+  Expect lookup(const Key& key) const;
+  // A hit or miss seen on an unsure entry settles it
+  void lookup_result(const Key& key, bool hit);
+
+  void legacy(const LegacyBlock& block);
+  void uoc_block(unsigned seq);  // its FTQ index holds no legacy block now
+  void window(const WindowReport& report);
+  void build_uop(const Uop& uop);
+  void build_done(unsigned seq);
+  void grant();
+
+  // Applies the cycle and returns the mismatches found in the build outputs
+  std::vector<std::string> end(bool slot_req, bool built, bool aborted);
+
+  // True when a candidate block whose first micro-op arrived now would be
+  // captured or skipped in a way the documents fix.
+  bool capture_settled() const;
+  bool is_candidate(unsigned seq) const;
+  bool build_busy() const { return build_.has_value(); }
+  bool stopped() const { return stopped_; }
+  const std::map<Key, Entry>& entries() const { return entries_; }
+  const Entry* find(const Key& key) const;
+  unsigned occupied(unsigned set) const;
+  ModelStats stats;
+
+ private:
+  struct Row {
+    bool valid = false;
+    LegacyBlock block;
+    Tri candidate = Tri::kNo;
+    bool window_seen = false;
+    WindowReport report;
+    Tri mark = Tri::kNo;
+    bool prev_marked = false;  // a notice named the previous-line pointer
+    bool started = false;      // first micro-op or done seen
+  };
+
+  enum class Phase { kCapturing, kFinished, kGranted };
+
+  struct Build {
+    Phase phase = Phase::kCapturing;
+    unsigned seq = 0;
+    Row row;
+    std::vector<Uop> uops;
+    bool carry = false;
+    Tri drop = Tri::kNo;  // kYes: must not become valid
+    std::string reason;
+    bool abort_event = false;  // an aborted pulse is expected for this build
+    uint64_t finished_at = 0;
+    uint64_t granted_at = 0;
+    uint64_t decided_at = 0;
+    bool requested = false;
+    bool flushed = false;
+    Entry entry;
+  };
+
+  struct Notice {
+    unsigned set, ways;
+  };
+
+  void apply_causes();
+  void apply_marks();
+  void apply_grant();
+  void drop_build(Tri how, const std::string& why, bool event);
+  void finish_build();
+  void apply_notice_to_rows(const Notice& notice);
+  bool build_hit_by_notice(const Notice& notice, Tri& how) const;
+  Entry make_entry(const Build& build) const;
+  void make_unsure(unsigned set);
+  void remove(std::map<Key, Entry>::iterator it);
+
+  unsigned sets_, ways_;
+  uint64_t now_ = 0;
+  std::map<Key, Entry> entries_;
+  std::map<Key, Entry> dying_;  // invalidated this cycle, lookups may still see them
+  std::array<Row, kRows> rows_{};
+  std::optional<Build> build_;
+  bool stopped_ = false;
+  uint64_t settle_after_ = 0;  // buffer state open until this cycle
+  uint64_t silent_drop_at_ = 0;
+  uint64_t unstopped_at_ = 0;
+
+  // Inputs of the current cycle
+  std::vector<Notice> notices_, last_notices_;
+  bool sfence_ = false, sfence_all_ = false, fencei_ = false, bkpt_ = false;
+  unsigned sfence_asid_ = 0;
+  bool flush_ = false, redirect_ = false, grant_ = false;
+  std::vector<std::string> errors_;
+
+  // Reuse filter
+  std::set<std::tuple<unsigned, uint64_t, unsigned>> filter_;
+  unsigned filter_count_ = 0;
+};
+
+std::string hex(uint64_t value);
+
+}  // namespace uc

@@ -1,0 +1,44 @@
+# MICRO-OP CACHE UNIT TESTBENCH
+# One build per size (SETSxWAYS): the shipped size, both ends of the tested
+# range and the formal size.
+UOP_CACHE_BUILD = $(BUILD)/uop_cache
+UOP_CACHE_SIZES := 32x8 8x4 64x8 4x2
+UOP_CACHE_TIMEOUT ?= 900
+UOP_CACHE_TOP := dv/uop_cache/tb_uop_cache.sv
+UOP_CACHE_CXX := dv/uop_cache/tb_uop_cache.cc dv/uop_cache/uc_model.cc
+UOP_CACHE_BINARIES = $(foreach size,$(UOP_CACHE_SIZES),$(UOP_CACHE_BUILD)/$(size)/Vtb_uop_cache)
+
+# The unit's submodules and RAM wrapper are found by module name. Warnings
+# do not stop the build, but an elaboration $error does.
+UOP_CACHE_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR --top-module tb_uop_cache \
+	+incdir+rtl -y rtl -y dv/models
+
+uop_cache_sets = $(word 1,$(subst x, ,$(1)))
+uop_cache_ways = $(word 2,$(subst x, ,$(1)))
+
+.PHONY: test-uop-cache
+
+# Every size is built and run even after a failure, so that each one
+# reports. A size whose build fails, or is left out of date, fails.
+test-uop-cache:
+	@$(MAKE) --no-print-directory -k $(UOP_CACHE_BINARIES) || true
+	@status=0; for size in $(UOP_CACHE_SIZES); do \
+		binary=$(UOP_CACHE_BUILD)/$$size/Vtb_uop_cache; \
+		if ! $(MAKE) --no-print-directory -q $$binary; then \
+			echo "FAIL test-uop-cache $$size: the testbench or the unit does not build ($(UOP_CACHE_BUILD)/$$size/build.log)"; \
+			status=1; continue; \
+		fi; \
+		timeout $(UOP_CACHE_TIMEOUT) $$binary --seed $(SEED) \
+			|| { echo "FAIL test-uop-cache $$size: exit $$?"; status=1; }; \
+	done; exit $$status
+
+$(UOP_CACHE_BUILD)/%/Vtb_uop_cache: $(UOP_CACHE_TOP) $(UOP_CACHE_CXX) dv/uop_cache/uc_model.h dv/uop_cache/uop_cache.mk \
+		rtl/tk_pkg.sv rtl/tk_ram_1p.sv $(wildcard rtl/tk_uop_cache*.sv rtl/*.svh) \
+		$(MACRO_MODELS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(UOP_CACHE_FLAGS) -GSETS=$(call uop_cache_sets,$*) -GWAYS=$(call uop_cache_ways,$*) \
+		-j $(or $(JOBS),1) -Mdir $(@D) -o Vtb_uop_cache \
+		-CFLAGS "-std=c++17 -O2 -I$(abspath dv/uop_cache) -DUC_SETS_PARAM=$(call uop_cache_sets,$*) -DUC_WAYS_PARAM=$(call uop_cache_ways,$*)" \
+		rtl/tk_pkg.sv $(UOP_CACHE_TOP) $(abspath $(UOP_CACHE_CXX)) \
+		> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
