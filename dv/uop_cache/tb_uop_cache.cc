@@ -1735,7 +1735,8 @@ void test_duplicate(Context& context) {
   items.push_back(routed(h, Block::kLegacy));
   items.push_back(routed(t, Block::kLegacy));
   items.push_back(marker(Item::kDrain));
-  items.push_back(expect_counts(counts, 1, 1, 1, "H built and T dropped as a duplicate"));
+  // T is dropped at its slot, or never captured when it arrives behind H's waiting build
+  items.push_back(expect_counts(counts, 1, 0, 1, "H built and T not built again"));
   items.push_back(probe_item(t.key(), Tri::kYes));
   items.push_back(snapshot(counts));
   build(items, t);
