@@ -11,13 +11,13 @@ module tk_ram_1p #(
     output logic [        WIDTH-1:0] rdata_o
 );
 
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned FLOP_MAX_BITS = 4096;
 
   // MACRO SHAPE
   // Depths in multiples of 256 use 256x256 macros with 256x32 ones beside
   // them, 128-row arrays use 128x64 and 64-row arrays 64x256. Each is the
-  // smallest tiling in area for its depth.
+  // smallest tiling in area for its depth. Other depths are padded to a
+  // multiple of 64 rows, whose extra rows are never addressed.
   localparam int unsigned MACRO_DEPTH = (DEPTH % 256 == 0) ? 256 : (DEPTH % 128 == 0) ? 128 : 64;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned WIDE_W = (MACRO_DEPTH == 128) ? 64 : 256;
@@ -30,7 +30,7 @@ module tk_ram_1p #(
       (((REMAINDER_W != 0) && !USE_NARROW) ? 1 : 0);
   localparam int unsigned NARROW_COLS = USE_NARROW ? (REMAINDER_W + NARROW_W - 1) / NARROW_W : 0;
   localparam int unsigned TILED_W = WIDE_COLS * WIDE_W + NARROW_COLS * NARROW_W;
-  localparam int unsigned ROW_TILES = DEPTH / MACRO_DEPTH;
+  localparam int unsigned ROW_TILES = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned ROW_SEL_W = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
 
 `ifndef SYNTHESIS
@@ -75,10 +75,6 @@ module tk_ram_1p #(
 
   end else begin : g_macro
 
-    if (DEPTH % 64 != 0) begin : g_bad_depth
-      $error("tk_ram_1p: DEPTH %0d is not a multiple of 64", DEPTH);
-    end
-
     // MACRO TILES
     logic [TILED_W-1:0] wdata_tiled;
     logic [ROW_TILES-1:0][TILED_W-1:0] rdata_tiles;
@@ -86,10 +82,10 @@ module tk_ram_1p #(
     logic [ROW_SEL_W-1:0] row_sel;
 
     assign wdata_tiled = TILED_W'(wdata_i);
-    assign macro_addr  = addr_i[MACRO_ADDR_W-1:0];
+    assign macro_addr  = MACRO_ADDR_W'(addr_i);
 
     if (ROW_TILES > 1) begin : g_row_sel
-      assign row_sel = addr_i[ADDR_W-1:MACRO_ADDR_W];
+      assign row_sel = ROW_SEL_W'(addr_i >> MACRO_ADDR_W);
     end else begin : g_one_row
       assign row_sel = '0;
     end
