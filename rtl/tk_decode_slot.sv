@@ -5,11 +5,13 @@ module tk_decode_slot
 (
     // The fusion and block-end flags are consumed by the group logic.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  slot_t        slot_i,
+    input  slot_t             slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output uop_t         uop_o,
-    output logic         nop_o,   // canonical nop that may be eliminated
-    output logic  [31:0] inst_o   // expanded form
+    output uop_t              uop_o,
+    output logic              nop_o,          // canonical nop that may be eliminated
+    output logic              illegal_o,      // uop_o is decoded as if legal
+    output logic  [IMM_W-1:0] illegal_imm_o,  // immediate of the illegal-instruction micro-op
+    output logic  [     31:0] inst_o          // expanded form
 );
 
   localparam logic [2:0] RM_RESERVED_5 = 3'd5;
@@ -525,6 +527,11 @@ module tk_decode_slot
   end
 
   // MICRO-OP ASSEMBLY
+  // Legality is applied in the decoder's second stage, so the fields never
+  // wait for the deepest cone of the decode. The nop test may come first
+  // because both canonical nops are legal.
+  assign illegal_imm_o = slot_i.compressed ? {16'h0000, slot_i.bits[15:0]} : slot_i.bits;
+
   always_comb begin
     uop_o = '0;
     uop_o.pc = slot_i.pc;
@@ -541,19 +548,18 @@ module tk_decode_slot
     uop_o.path = PATH_LEGACY;
     uop_o.seq = slot_i.seq;
     nop_o = 1'b0;
+    illegal_o = 1'b0;
 
     case (slot_i.kind)
       SLOT_INST: begin
         if (slot_i.bkpt) begin
           uop_o.exc = EXC_BREAKPOINT;
-        end else if (expanded.illegal || !legal) begin
-          uop_o.exc = EXC_ILLEGAL;
-          uop_o.imm = slot_i.compressed ? {16'h0000, slot_i.bits[15:0]} : slot_i.bits;
         end else if (is_nop(slot_i.bits)) begin
           uop_o.op = OP_NOP;
           uop_o.unit = UNIT_ALU;
           nop_o = !slot_i.straddler;
         end else begin
+          illegal_o  = expanded.illegal || !legal;
           uop_o.op   = op;
           uop_o.unit = unit;
           uop_o.imm  = imm;

@@ -32,13 +32,15 @@ module tk_decoder
   localparam logic [COUNT_W-1:0] COUNT_TWO = COUNT_W'(2);
 
   typedef struct packed {
-    uop_t  uop;
-    logic  nop;        // eliminable unless it ends its block
-    logic  empty;      // block with no instruction
-    logic  fault;
-    logic  last;
-    logic  fuse_next;
-    fuse_e fuse;       // kind of the pair this slot starts
+    uop_t             uop;
+    logic             illegal;      // uop holds the fields decoded as if legal
+    logic [IMM_W-1:0] illegal_imm;
+    logic             nop;          // eliminable unless it ends its block
+    logic             empty;        // block with no instruction
+    logic             fault;
+    logic             last;
+    logic             fuse_next;
+    fuse_e            fuse;         // kind of the pair this slot starts
   } decoded_t;
 
   // HANDSHAKE
@@ -61,21 +63,27 @@ module tk_decoder
   // D1 DECODE
   uop_t [ALIGN_WIDTH-1:0] slot_uop;
   logic [ALIGN_WIDTH-1:0] slot_nop;
+  logic [ALIGN_WIDTH-1:0] slot_illegal;
+  logic [ALIGN_WIDTH-1:0][IMM_W-1:0] slot_illegal_imm;
   logic [ALIGN_WIDTH-1:0][31:0] slot_inst;
   decoded_t [ALIGN_WIDTH-1:0] decoded;
 
   for (genvar i = 0; i < ALIGN_WIDTH; i++) begin : g_slot
     tk_decode_slot u_decode_slot (
-        .slot_i(slot_i[i]),
-        .uop_o (slot_uop[i]),
-        .nop_o (slot_nop[i]),
-        .inst_o(slot_inst[i])
+        .slot_i       (slot_i[i]),
+        .uop_o        (slot_uop[i]),
+        .nop_o        (slot_nop[i]),
+        .illegal_o    (slot_illegal[i]),
+        .illegal_imm_o(slot_illegal_imm[i]),
+        .inst_o       (slot_inst[i])
     );
   end
 
   always_comb begin
     for (int unsigned i = 0; i < ALIGN_WIDTH; i++) begin
       decoded[i].uop = slot_uop[i];
+      decoded[i].illegal = slot_illegal[i];
+      decoded[i].illegal_imm = slot_illegal_imm[i];
       decoded[i].nop = slot_nop[i];
       decoded[i].empty = slot_i[i].kind == SLOT_EMPTY;
       decoded[i].fault = slot_i[i].kind == SLOT_FAULT;
@@ -107,6 +115,29 @@ module tk_decoder
   always_ff @(posedge clk_i) begin
     if (slot_take) begin
       d1_q <= decoded;
+    end
+  end
+
+  // D2 ILLEGAL INSTRUCTIONS
+  uop_t [ALIGN_WIDTH-1:0] checked;
+
+  always_comb begin
+    for (int unsigned i = 0; i < ALIGN_WIDTH; i++) begin
+      checked[i] = d1_q[i].uop;
+      if (d1_q[i].illegal) begin
+        checked[i].op = OP_NONE;
+        checked[i].unit = UNIT_NONE;
+        checked[i].rd = '0;
+        checked[i].rs1 = '0;
+        checked[i].rs2 = '0;
+        checked[i].rs3 = '0;
+        checked[i].rd_file = RF_NONE;
+        checked[i].rs1_file = RF_NONE;
+        checked[i].rs2_file = RF_NONE;
+        checked[i].rs3_file = RF_NONE;
+        checked[i].imm = d1_q[i].illegal_imm;
+        checked[i].exc = EXC_ILLEGAL;
+      end
     end
   end
 
@@ -186,14 +217,14 @@ module tk_decoder
 
   always_comb begin
     for (int unsigned i = 0; i < DECODE_WIDTH; i++) begin
-      merged[i] = d1_q[i].uop;
+      merged[i] = checked[i];
       merged[i].count = carried[i] + COUNT_ONE;
       if (d1_q[i].fuse_next) begin
         merged[i] = fuse_pair(
-          d1_q[i].uop,
-          d1_q[i+1].uop.length,
-          d1_q[i+1].uop.imm[11:0],
-          d1_q[i+1].uop.rd_file != RF_NONE,
+          checked[i],
+          checked[i+1].length,
+          checked[i+1].imm[11:0],
+          checked[i+1].rd_file != RF_NONE,
           d1_q[i].fuse
         );
         merged[i].count = carried[i] + COUNT_TWO;
@@ -321,7 +352,8 @@ module tk_decoder
                  slot_i[i+1].kind == SLOT_INST && !slot_i[i].bkpt && !slot_i[i+1].bkpt &&
                  !slot_i[i].straddler && !slot_i[i+1].straddler && !slot_i[i+1].fuse_next &&
                  decoded[i].fuse != FUSE_NONE && decoded[i].uop.exc == EXC_NONE &&
-                 decoded[i+1].uop.exc == EXC_NONE)
+                 decoded[i+1].uop.exc == EXC_NONE && !decoded[i].illegal &&
+                 !decoded[i+1].illegal)
     end
   end
 
