@@ -411,6 +411,9 @@ package tk_pkg;
     logic xlate;
     halfword_t start_hw;
     halfword_t end_hw;
+    // A taken block ending at halfword 15 on the first half of a 32-bit
+    // instruction gives a partial marker, the same block not taken gives none.
+    logic taken;
   } uc_key_t;
 
   typedef logic [UC_SET_W-1:0] uc_set_t;
