@@ -50,6 +50,7 @@ make test SEED=11     # reference model, aligner testbench, top-level harness
 make lint             # Verilator -Wall and slang
 make elab             # synthesis lint: no latches, loops, undriven or multiply driven nets
 make model            # protocol models (outside CI)
+make synth            # synthesis at the slow corner, with a timing and area summary
 build/tk_harness --elf sw/loops/crc32.elf --commits build/sw/crc32.commits --uoc off \
   --mispredict 0.05 --l2-latency 24 --rename-stall 0.3 --seed 11
 ```
@@ -96,6 +97,25 @@ The micro-op cache targets (85% of micro-ops from the cache, 80% fewer data
 reads, 5.5 micro-ops per cycle, the 4-cycle miss bound) are not measured yet,
 because the micro-op cache is not built.
 
+### Synthesis
+
+`make synth` synthesizes the design at the ASAP7 slow corner (SS, 0.63 V,
+100 C) with one 425 MHz clock (2,353 ps) and the RAMs on fakeram macros. The
+constraints and settings are in `syn/`, and the tool and its options are in
+[tools/README.rst](tools/README.rst). Every port has separate minimum and
+maximum delays, and only data ports are timed, because resets are unbuffered
+before placement. `syn/timing_summary.py` prints the worst setup slack, the
+ten worst paths and the cell count and area, and fails on negative slack.
+
+| design | worst setup slack | cells | area |
+|---|---|---|---|
+| legacy front end, micro-op cache not in the top level | +42.8 ps | 123,534 | 44,086 um2 |
+
+The area includes 26,143 um2 of macros (eight 256x256 and twelve 256x32).
+The worst paths are the 64-bit event counters. The decoder's first stage,
+which was the worst path at +35.8 ps before legality moved to its second
+stage, now has 374 ps to spare.
+
 ## Known issues
 
 - The micro-op cache, the path controller, clock gating, the wake timer
@@ -114,6 +134,6 @@ because the micro-op cache is not built.
 - The harness cannot see which blocks read a snooped line before the
   invalidation, and lets off every block of a line that L2 is asked for
   again after the snoop (see doc/test_plan.rst).
-- `make coverage`, `make formal`, `make synth` and `make pnr` are not built
-  yet and fail when run.
+- `make coverage`, `make formal` and `make pnr` are not built yet and fail
+  when run.
 - Counter wrap-around is not tested.
