@@ -40,6 +40,7 @@ module tk_uop_cache_data
   localparam int unsigned WAYS_PER_BANK = (WAYS + 1) / 2;
   localparam int unsigned ROWS = SETS * WAYS_PER_BANK;
   localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned WIDE_ROW_W = UC_SET_W + UC_WAY_W;  // any set and way fit
   localparam int unsigned LINE_W = $bits(uc_line_t);
   localparam int unsigned DEPTH = UC_READ_DEPTH;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
@@ -56,7 +57,7 @@ module tk_uop_cache_data
 
   // Bit 0 of the way picks the bank and the bits above it the row.
   function automatic row_t row_of(uc_set_t set, logic [UC_WAY_W-2:0] way_in_bank);
-    return row_t'(set) * row_t'(WAYS_PER_BANK) + row_t'(way_in_bank);
+    return row_t'(WIDE_ROW_W'(set) * WIDE_ROW_W'(WAYS_PER_BANK) + WIDE_ROW_W'(way_in_bank));
   endfunction
 
   function automatic index_t wrap(index_t index, count_t step);
