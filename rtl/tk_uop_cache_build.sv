@@ -105,7 +105,6 @@ module tk_uop_cache_build
   // One block sent to the legacy path
   typedef struct packed {
     uc_key_t key;
-    logic taken;
     logic after_uoc;
     ic_ptr_t ptr;
     logic prev_valid;
@@ -239,7 +238,7 @@ module tk_uop_cache_build
         row_q[legacy_index[k]].key.xlate <= legacy_i[k].xlate;
         row_q[legacy_index[k]].key.start_hw <= legacy_i[k].start_hw;
         row_q[legacy_index[k]].key.end_hw <= legacy_i[k].end_hw;
-        row_q[legacy_index[k]].taken <= legacy_i[k].taken;
+        row_q[legacy_index[k]].key.taken <= legacy_i[k].taken;
         row_q[legacy_index[k]].after_uoc <= legacy_i[k].after_uoc;
         row_q[legacy_index[k]].ptr <= '0;
         row_q[legacy_index[k]].prev_valid <= legacy_i[k].after_uoc && legacy_i[k].uoc_carry;
@@ -360,7 +359,6 @@ module tk_uop_cache_build
   build_state_e state_d;
   seq_t seq_q;
   uc_key_t key_q;
-  logic taken_q;
   logic carry_in_q;
   logic carry_out_q;
   ic_ptr_t ptr_q;
@@ -488,10 +486,10 @@ module tk_uop_cache_build
   // micro-ops stop at halfword 14, or when it has none.
   always_comb begin
     if (start) begin
-      carry_out_next = !start_row.taken &&
+      carry_out_next = !start_row.key.taken &&
           (count_next != '0 ? end_dangling_next : start_row.key.end_hw == LAST_HALFWORD);
     end else begin
-      carry_out_next = !taken_q &&
+      carry_out_next = !key_q.taken &&
           (count_next != '0 ? end_dangling_next : key_q.end_hw == LAST_HALFWORD);
     end
   end
@@ -615,7 +613,6 @@ module tk_uop_cache_build
     if (start) begin
       seq_q <= start_seq;
       key_q <= start_row.key;
-      taken_q <= start_row.taken;
       carry_in_q <= start_carry_in;
       ptr_q <= start_row.ptr;
       prev_valid_q <= start_carry_in && start_row.prev_valid;

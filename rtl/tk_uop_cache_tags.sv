@@ -75,6 +75,7 @@ module tk_uop_cache_tags
     logic xlate;
     halfword_t start_hw;
     halfword_t end_hw;
+    logic taken;
   } way_key_t;
 
   typedef struct packed {
@@ -200,7 +201,8 @@ module tk_uop_cache_tags
                                      input uc_key_t key);
     return line == '0 && way_key.tag == key.window[VA_WINDOW_W-1:SET_W] &&
         way_key.asid == key.asid && way_key.xlate == key.xlate &&
-        way_key.start_hw == key.start_hw && way_key.end_hw == key.end_hw;
+        way_key.start_hw == key.start_hw && way_key.end_hw == key.end_hw &&
+        way_key.taken == key.taken;
   endfunction
 
   function automatic logic pointer_hit(input ic_ptr_t ptr, input logic [IC_SET_W-1:0] set,
@@ -460,6 +462,7 @@ module tk_uop_cache_tags
     alloc_entry.key.xlate       = alloc_key_i.xlate;
     alloc_entry.key.start_hw    = alloc_key_i.start_hw;
     alloc_entry.key.end_hw      = alloc_key_i.end_hw;
+    alloc_entry.key.taken       = alloc_key_i.taken;
     alloc_entry.carry_in        = alloc_carry_in_i;
     alloc_entry.layout.line     = '0;
     alloc_entry.layout.lines    = alloc_lines_i;
