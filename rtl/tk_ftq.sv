@@ -41,10 +41,11 @@ module tk_ftq
     // BREAKPOINTS
     input bkpt_t [BKPT_COUNT-1:0] bkpt_i,
 
-    // ISSUE TO THE LEGACY PATH
-    output logic   fetch_valid_o,
-    input  logic   fetch_ready_i,
-    output fetch_t fetch_o,
+    // PRESENTATION TO U1
+    output logic   [1:0] present_valid_o,
+    output fetch_t [1:0] present_o,
+    input  logic   [1:0] present_take_i,
+    output seq_t         next_seq_o,
 
     // DELIVERY
     input logic     deliver_valid_i,
@@ -215,9 +216,8 @@ module tk_ftq
   logic [SLOTS-1:0][BKPT_MASK_W-1:0] read_bkpt_mask;
   logic [SLOTS-1:0] read_legacy_only;
   va_window_t [BKPT_COUNT-1:0] bkpt_next_window;
-  logic fetch_fire;
-  logic keep_both;
-  logic keep_one;
+  logic [SLOTS-1:0] take;
+  logic [SLOTS-1:0] kept;
   logic stop_q;  // a faulted block was presented
   logic stop_d;
 
@@ -509,18 +509,22 @@ module tk_ftq
     ));
 
     always_comb begin
-      read_fetch[k].seq         = read_seq[k];
-      read_fetch[k].va_window   = read_block[k].window;
-      read_fetch[k].pa_window   = {read_xlate[k].ppn, read_block[k].window[VPN_LSB-1:0]};
-      read_fetch[k].start_hw    = read_block[k].start_hw;
-      read_fetch[k].end_hw      = read_block[k].end_hw;
-      read_fetch[k].taken       = read_block[k].taken;
-      read_fetch[k].sequential  = read_block[k].sequential;
-      read_fetch[k].bkpt_mask   = read_bkpt_mask[k];
-      read_fetch[k].fault       = read_xlate[k].fault;
-      read_fetch[k].legacy_only = read_legacy_only[k];
-      read_fetch[k].asid        = context_asid_q;
-      read_fetch[k].xlate       = context_xlate_q;
+      read_fetch[k].seq            = read_seq[k];
+      read_fetch[k].va_window      = read_block[k].window;
+      read_fetch[k].pa_window      = {read_xlate[k].ppn, read_block[k].window[VPN_LSB-1:0]};
+      read_fetch[k].start_hw       = read_block[k].start_hw;
+      read_fetch[k].end_hw         = read_block[k].end_hw;
+      read_fetch[k].taken          = read_block[k].taken;
+      read_fetch[k].sequential     = read_block[k].sequential;
+      read_fetch[k].bkpt_mask      = read_bkpt_mask[k];
+      read_fetch[k].fault          = read_xlate[k].fault;
+      read_fetch[k].legacy_only    = read_legacy_only[k];
+      read_fetch[k].asid           = context_asid_q;
+      read_fetch[k].xlate          = context_xlate_q;
+      read_fetch[k].after_uoc      = 1'b0;
+      read_fetch[k].uoc_carry      = 1'b0;
+      read_fetch[k].uoc_carry_bits = '0;
+      read_fetch[k].uoc_carry_ptr  = '0;
     end
   end
 
@@ -529,25 +533,26 @@ module tk_ftq
       translated_q[read_index[1]];
 
   // PRESENTATION SLOTS
-  // Slot 0 is the oldest unissued block and drives the fetch port. Slots that
-  // empty are refilled in order from the read ports.
-  assign fetch_valid_o = slot_valid_q[0];
-  assign fetch_o = slot_q[0];
-  assign fetch_fire = fetch_valid_o & fetch_ready_i;
-  assign keep_both = slot_valid_q[1] & ~fetch_fire;
-  assign keep_one = slot_valid_q[1] ? fetch_fire : slot_valid_q[0] & ~fetch_fire;
+  // Both slots are shown to U1, slot 0 oldest. U1 takes slot 0 or both, and
+  // the slots left are refilled in order from the read ports.
+  assign present_valid_o = slot_valid_q;
+  assign present_o[0] = slot_q[0];
+  assign present_o[1] = slot_q[1];
+  assign next_seq_o = tail_q;
+  assign take = present_take_i & slot_valid_q;
+  assign kept = slot_valid_q & ~take;
 
   always_comb begin
     slot_d       = slot_q;
     slot_valid_d = slot_valid_q;
     read_take    = '0;
-    if (keep_one) begin
-      slot_d[0]       = slot_valid_q[1] ? slot_q[1] : slot_q[0];
+    if (kept == 2'b01 || kept == 2'b10) begin
+      slot_d[0]       = kept[0] ? slot_q[0] : slot_q[1];
       slot_valid_d[0] = 1'b1;
       slot_d[1]       = read_fetch[0];
       slot_valid_d[1] = read_avail[0];
       read_take       = {1'b0, read_avail[0]};
-    end else if (!keep_both) begin
+    end else if (kept == 2'b00) begin
       slot_d[0]       = read_fetch[0];
       slot_valid_d[0] = read_avail[0];
       slot_d[1]       = read_fetch[1];
@@ -659,9 +664,10 @@ module tk_ftq
     end else if (flush_i) begin
       issue_expect_q <= tail_q;
       fault_issued_q <= 1'b0;
-    end else if (fetch_fire) begin
-      issue_expect_q <= issue_expect_q + seq_t'(1);
-      fault_issued_q <= fault_issued_q | (fetch_o.fault != FAULT_NONE);
+    end else if (take[0]) begin
+      issue_expect_q <= issue_expect_q + seq_t'(take[0]) + seq_t'(take[1]);
+      fault_issued_q <= fault_issued_q || present_o[0].fault != FAULT_NONE ||
+          (take[1] && present_o[1].fault != FAULT_NONE);
     end
   end
 
@@ -697,12 +703,15 @@ module tk_ftq
              slot_valid_q[1] |-> slot_valid_q[0] && slot_q[1].seq == slot_q[0].seq + seq_t'(1))
   `TK_ASSERT(SlotsBehindPresent, slot_valid_q[0] |-> slots_end == present_q)
 
-  // Issue
-  `TK_ASSERT(FetchHold, fetch_valid_o && !fetch_ready_i && !flush_i |=> fetch_valid_o)
-  `TK_ASSERT(FetchStable, fetch_valid_o && !fetch_ready_i && !flush_i |=> $stable(fetch_o))
-  `TK_ASSERT(FetchInOrder, fetch_fire |-> fetch_o.seq == issue_expect_q)
-  `TK_ASSERT(FetchNoneAfterFault, fetch_fire |-> !fault_issued_q)
-  `TK_ASSERT_KNOWN(FetchValidKnown, fetch_valid_o)
+  // Presentation
+  `TK_ASSERT(TakeOnlyPresented, (present_take_i & ~present_valid_o) == '0)
+  `TK_ASSERT(TakeSecondWithFirst, present_take_i[1] |-> present_take_i[0])
+  `TK_ASSERT(PresentHold, present_valid_o[0] && !take[0] && !flush_i |=> present_valid_o[0])
+  `TK_ASSERT(PresentStable, present_valid_o[0] && !take[0] && !flush_i |=> $stable(present_o[0]))
+  `TK_ASSERT(TakeInOrder, take[0] |-> present_o[0].seq == issue_expect_q)
+  `TK_ASSERT(TakeNoneAfterFault, take[0] |-> !fault_issued_q)
+  `TK_ASSERT(SecondNotAfterFault, present_valid_o[1] |-> present_o[0].fault == FAULT_NONE)
+  `TK_ASSERT_KNOWN(PresentValidKnown, present_valid_o)
 
   // ITLB
   `TK_ASSERT(ItlbHold, itlb_req_valid_o && !itlb_req_ready_i && !flush_i |=> itlb_req_valid_o)
@@ -727,7 +736,8 @@ module tk_ftq
   `TK_COVER(CoverReuseInFlight, enq_valid[0] && enq_reuse[0] && !leader_done)
   `TK_COVER(CoverStaleResponse, itlb_resp_valid_i && stale_q != '0)
   `TK_COVER(CoverSnoopHit, snoop_hit_q)
-  `TK_COVER(CoverFaultIssued, fetch_fire && fetch_o.fault != FAULT_NONE)
+  `TK_COVER(CoverFaultIssued, take[0] && present_o[0].fault != FAULT_NONE)
+  `TK_COVER(CoverTakeBoth, take == 2'b11)
 `endif
 
 endmodule
