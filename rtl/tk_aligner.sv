@@ -54,6 +54,9 @@ module tk_aligner
     logic                   sequential;
     logic [BKPT_MASK_W-1:0] bkpt_mask;
     fault_e                 fault;
+    logic                   after_uoc;
+    logic                   uoc_carry;
+    logic [15:0]            uoc_carry_bits;
   } fetched_t;
 
   // PREDECODED BLOCK
@@ -88,7 +91,10 @@ module tk_aligner
           taken: window_i.fetch.taken,
           sequential: window_i.fetch.sequential,
           bkpt_mask: window_i.fetch.bkpt_mask,
-          fault: window_i.fault
+          fault: window_i.fault,
+          after_uoc: window_i.fetch.after_uoc,
+          uoc_carry: window_i.fetch.uoc_carry,
+          uoc_carry_bits: window_i.fetch.uoc_carry_bits
       };
 
   tk_aligner_fetch_buffer #(
@@ -122,6 +128,24 @@ module tk_aligner
   slot_kind_e tail_kind;
   logic fault_high;
   logic dangling;
+  logic carry_valid;
+  logic [15:0] carry_halfword;
+  va_window_t carry_window;
+
+  // CARRY SOURCE
+  // A block that follows a micro-op cache block takes that block's dangling
+  // halfword, and its own carry is stale.
+  always_comb begin
+    if (fetch_head.after_uoc) begin
+      carry_valid    = fetch_head.uoc_carry;
+      carry_halfword = fetch_head.uoc_carry_bits;
+      carry_window   = fetch_head.va_window - va_window_t'(1);
+    end else begin
+      carry_valid    = carry_valid_q;
+      carry_halfword = carry_halfword_q;
+      carry_window   = carry_window_q;
+    end
+  end
 
   tk_aligner_boundary u_boundary (
       .data_i       (fetch_head.data),
@@ -131,7 +155,7 @@ module tk_aligner
       .sequential_i (fetch_head.sequential),
       .bkpt_mask_i  (fetch_head.bkpt_mask),
       .fault_i      (fetch_head.fault),
-      .carry_valid_i(carry_valid_q),
+      .carry_valid_i(carry_valid),
       .slot_mask_o  (slot_mask),
       .slot_rank_o  (slot_rank),
       .last_rank_o  (last_rank),
@@ -143,7 +167,7 @@ module tk_aligner
   );
 
   assign fetched_block = '{
-          halfword: halfwords_t'({fetch_head.data, carry_halfword_q}),
+          halfword: halfwords_t'({fetch_head.data, carry_halfword}),
           slot_mask: slot_mask,
           slot_rank: slot_rank,
           fuse: fuse,
@@ -153,7 +177,7 @@ module tk_aligner
           fault: fetch_head.fault,
           fault_high: fault_high,
           va_window: fetch_head.va_window,
-          carry_window: carry_window_q,
+          carry_window: carry_window,
           seq: fetch_head.seq
       };
 
@@ -259,6 +283,7 @@ module tk_aligner
   logic                            current_valid;
   block_t                          current_block;
   logic                            following_valid;
+  logic                            following_next;  // next block in FTQ order
   block_t                          following_block;
   slot_t     [    ALIGN_WIDTH-1:0] current_slot;
   slot_t     [FOLLOWING_SLOTS-1:0] following_slot;
@@ -278,6 +303,7 @@ module tk_aligner
   assign current_block   = queue_block_q[0];
   assign following_valid = queue_valid_q[1];
   assign following_block = queue_block_q[1];
+  assign following_next  = following_block.seq == current_block.seq + seq_t'(1);
 
   for (genvar k = 0; k < ALIGN_WIDTH; k++) begin : g_current_slot
     assign current_slot[k] = extract(current_block, current_sent_q + halfword_t'(k));
@@ -288,6 +314,8 @@ module tk_aligner
   end
 
   // GROUP
+  // A group never joins blocks with a gap in their sequence numbers, because
+  // the block between them comes from the micro-op cache.
   always_comb begin
     for (int unsigned k = 0; k < ALIGN_WIDTH; k++) begin
       group_slot[k] = current_slot[k];
@@ -295,7 +323,7 @@ module tk_aligner
       for (int unsigned j = 0; j < k; j++) begin
         if (current_left_q == left_t'(k - j)) begin
           group_slot[k] = following_slot[j];
-          available[k] = current_valid && following_valid &&
+          available[k] = current_valid && following_valid && following_next &&
               halfword_t'(j) <= following_block.last_rank;
         end
       end
@@ -434,7 +462,7 @@ module tk_aligner
     `TK_ASSERT(valid_slot_known, slot_valid_o[k] |-> !$isunknown(slot_o[k]))
   end
 
-  assign straddler_next = fetch_head_valid && !faulted_q && carry_valid_q && fetch_head.sequential;
+  assign straddler_next = fetch_head_valid && !faulted_q && carry_valid && fetch_head.sequential;
   assign current_count = left_t'(current_block.last_rank) + 1'b1;
   assign current_total = left_t'(current_sent_q) + current_left_q;
 
@@ -460,9 +488,13 @@ module tk_aligner
                slot_o[k+1].kind == SLOT_INST && slot_o[k+1].seq == slot_o[k].seq)
     `TK_ASSERT(same_block_until_last,
                slot_valid_o[k+1] && !slot_o[k].last |-> slot_o[k+1].seq == slot_o[k].seq)
+    `TK_ASSERT(next_block_consecutive,
+               slot_valid_o[k+1] && slot_o[k].last |-> slot_o[k+1].seq == slot_o[k].seq + seq_t'(1))
   end
 
   `TK_ASSERT(at_most_two_blocks, $countones(inner_end) <= 1)
+  `TK_ASSERT(after_uoc_sequential,
+             fetch_head_valid && fetch_head.after_uoc |-> fetch_head.sequential)
   `TK_ASSERT(windows_held_within_depth,
              buffer_count + BUFFER_COUNT_W'(credit_q) <= BUFFER_COUNT_W'(FETCH_BUF_DEPTH))
   `TK_ASSERT(credit_after_retire, pop |=> window_credit_o || flush_i)

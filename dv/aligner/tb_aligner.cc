@@ -168,6 +168,7 @@ struct BlockSpec {
   unsigned translation_fault = kFaultNone;
   bool fill_error = false;
   bool legacy_only = false;
+  bool other_path = false;  // delivered by the micro-op cache, never seen by the aligner
 };
 
 struct Item {
@@ -183,6 +184,10 @@ struct Window {
   unsigned fetch_fault = kFaultNone;
   unsigned window_fault = kFaultNone;
   bool legacy_only = false;
+  bool other_path = false;
+  bool after_uoc = false;
+  bool uoc_carry = false;
+  uint16_t uoc_carry_bits = 0;
   std::array<uint16_t, 16> data{};
 };
 
@@ -203,7 +208,7 @@ struct Settings {
 
 struct Stats {
   uint64_t groups = 0, slots = 0, windows = 0, fused = 0, straddlers = 0, partial = 0, empty = 0,
-           faults = 0, breakpoints = 0, five = 0, two_blocks = 0;
+           faults = 0, breakpoints = 0, five = 0, two_blocks = 0, other_path = 0, handed_carry = 0;
 };
 
 // BENCH
@@ -261,7 +266,11 @@ class Bench {
             }
             break;
           case Item::kWindow:
-            if (credits_ > 0 && pick(100) < settings.window_percent) {
+            if (item.block.other_path) {
+              // Blocks of the other path take no credit and reach the model in order
+              pipe_.push_back({cycle_ + settings.latency, build(item.block)});
+              have = source(item);
+            } else if (credits_ > 0 && pick(100) < settings.window_percent) {
               window = build(item.block);
               issue = true;
               have = source(item);
@@ -272,7 +281,7 @@ class Bench {
         break;
       }
       if (flush && pick(100) < settings.flush_in_flight && credits_ > 0 && have &&
-          item.kind == Item::kWindow) {
+          item.kind == Item::kWindow && !item.block.other_path) {
         // A window that meets the flush is dropped with it
         window = build(item.block);
         issue = true;
@@ -312,8 +321,11 @@ class Bench {
     window.block.fill_error = spec.fill_error;
     seq_ = (seq_ + 1) % kSeqModulo;
     window.sequential = issued_any_ && !last_issued_taken_;
+    window.other_path = spec.other_path;
+    window.after_uoc = window.sequential && last_issued_other_ && !spec.other_path;
     issued_any_ = true;
     last_issued_taken_ = spec.taken;
+    last_issued_other_ = spec.other_path;
     window.fetch_fault = spec.translation_fault;
     window.window_fault = spec.translation_fault != kFaultNone ? spec.translation_fault
                           : spec.fill_error                    ? unsigned(kFaultAccess)
@@ -358,6 +370,7 @@ class Bench {
     credits_ = kBufferDepth;
     issued_any_ = false;
     last_issued_taken_ = false;
+    last_issued_other_ = false;
     model_.reset_stream();
     stall_ = 0;
     burst_ = 0;
@@ -375,6 +388,9 @@ class Bench {
     top_->fetch_fault_i = window.fetch_fault;
     top_->window_fault_i = window.window_fault;
     top_->legacy_only_i = window.legacy_only;
+    top_->after_uoc_i = window.after_uoc;
+    top_->uoc_carry_i = window.uoc_carry;
+    top_->uoc_carry_bits_i = window.uoc_carry_bits;
     for (unsigned i = 0; i < 8; ++i)
       top_->data_i[i] = uint32_t(window.data[2 * i]) | uint32_t(window.data[2 * i + 1]) << 16;
   }
@@ -388,13 +404,43 @@ class Bench {
     ++stats.windows;
   }
 
+  // A block of the other path advances the model's stream without slots.
+  void pass_other(const Window& window) {
+    model_.split(window.block, memory_.fetch());
+    if (!model_.error().empty()) report("stimulus breaks a predictor rule: " + model_.error());
+    ++stats.other_path;
+  }
+
+  // The dangling halfword that the other path hands over is the one the
+  // model carries into a sequential block.
+  void hand_over(Window& window) {
+    Model probe = model_;
+    ModelBlock block = window.block;
+    block.start_pc &= ~uint64_t(31);
+    block.end_hw = 15;
+    block.taken = false;
+    block.fault = kFaultNone;
+    block.fill_error = false;
+    std::vector<ModelSlot> slots = probe.split(block, memory_.fetch());
+    window.uoc_carry = !slots.empty() && slots.front().straddler;
+    uint64_t previous = (window.block.start_pc & ~uint64_t(31)) - 2;
+    window.uoc_carry_bits = window.uoc_carry ? memory_.read(previous & Model::kVaMask)
+                                             : uint16_t(random_());
+    stats.handed_carry += window.uoc_carry;
+  }
+
   void cycle(bool flush) {
-    // Window of this cycle
+    // Window of this cycle, after the other path's blocks ahead of it
+    while (!pipe_.empty() && pipe_.front().first <= cycle_ && pipe_.front().second.other_path) {
+      pass_other(pipe_.front().second);
+      pipe_.pop_front();
+    }
     bool valid = !pipe_.empty() && pipe_.front().first <= cycle_;
     Window window;
     if (valid) {
       window = pipe_.front().second;
       pipe_.pop_front();
+      if (window.after_uoc) hand_over(window);
       present(window);
     }
     top_->window_valid_i = valid;
@@ -456,6 +502,10 @@ class Bench {
     if (count == kAlignWidth && !group[3].fuse_next)
       report_group(group, "fifth slot used without a pair starting in the fourth");
     if (boundaries > 1) report_group(group, "group holds slots of more than two blocks");
+    for (unsigned i = 0; i + 1 < count; ++i) {
+      if (group[i].last && group[i + 1].seq != (group[i].seq + 1) % kSeqModulo)
+        report_group(group, "group joins blocks whose seq numbers are not consecutive");
+    }
 
     // Slots against the model
     for (unsigned i = 0; i < count && errors < kMaxReports; ++i) {
@@ -556,6 +606,7 @@ class Bench {
   unsigned seq_ = 0;
   bool issued_any_ = false;
   bool last_issued_taken_ = false;
+  bool last_issued_other_ = false;
   uint64_t cycle_ = 0;
   unsigned stall_ = 0;
   unsigned burst_ = 0;
@@ -571,6 +622,11 @@ Item window_item(uint64_t start, unsigned end_hw, bool taken, unsigned fault = k
   item.block.taken = taken;
   item.block.translation_fault = fault;
   item.block.fill_error = fill_error;
+  return item;
+}
+Item other_item(uint64_t start, unsigned end_hw, bool taken) {
+  Item item = window_item(start, end_hw, taken);
+  item.block.other_path = true;
   return item;
 }
 Item marker(Item::Kind kind, unsigned cycles = 0) {
@@ -740,6 +796,45 @@ void directed(Result& result, uint64_t seed) {
     for (unsigned i = 0; i < 40; ++i) items.push_back(window_item(w + 2 * (i % 14), (i % 14) + 1, true));
     run_list("group_packing", local, items);
   }
+
+  // Blocks of the micro-op cache path between legacy blocks. Windows 0 and 2
+  // end on the first half of a load, windows 1 and 3 do not dangle.
+  {
+    Memory local(seed + 4);
+    const uint32_t load = i_type(0x03, 10, 3, 11, 8);
+    for (uint64_t window = 0; window < 5; ++window) {
+      uint64_t at = w + 32 * window + (window % 2 ? 2 : 0);
+      uint64_t end = w + 32 * window + (window % 2 ? 32 : 30);
+      for (; at < end; at += 2) local.put(at, 0x0485);
+      if (window % 2 == 0) local.code(end, {load});
+    }
+
+    std::vector<Item> items = {other_item(w, 15, false), window_item(w + 32, 4, true),
+                               marker(Item::kFlush), window_item(w, 15, false),
+                               other_item(w + 32, 15, false), window_item(w + 64, 15, false),
+                               other_item(w + 96, 15, false), window_item(w + 128, 15, false),
+                               marker(Item::kFlush), other_item(w, 15, false),
+                               window_item(w + 32, 15, false, kFaultPage)};
+    run_list("handover_carry", local, items);
+
+    std::vector<Item> armed = {other_item(w + 20, 15, false), window_item(w + 32, 4, true),
+                               window_item(w + 40, 15, false), other_item(w + 64, 15, false),
+                               window_item(w + 96, 15, false)};
+    run_list("handover_carry_breakpoint", local, armed, [&](Bench& bench) {
+      bench.arm(0, true, w + 30);  // straddler handed over
+      bench.arm(1, true, w + 94);  // straddler handed over
+    });
+
+    std::vector<Item> gaps;
+    for (unsigned i = 0; i < 60; ++i) {
+      unsigned start_hw = (i * 5) % 14;
+      Item item = window_item(w + 2 * start_hw, start_hw + 1 + i % 2, true);
+      item.block.other_path = i % 3 == 1;
+      gaps.push_back(item);
+    }
+    run_list("sequence_gaps", local, gaps,
+             [](Bench& bench) { bench.settings.ready_percent = 30; });
+  }
 }
 
 // RANDOM TESTS
@@ -753,6 +848,7 @@ struct RandomConfig {
   unsigned bkpt_percent;
   Settings settings;
   uint64_t region_bytes = 0x3000;
+  unsigned other_path_percent = 0;  // blocks delivered by the micro-op cache path
 };
 
 void random_tests(Result& result, uint64_t seed) {
@@ -778,6 +874,8 @@ void random_tests(Result& result, uint64_t seed) {
       {"random_faults", Mix{}, 2000, 40, 8, 2, 20, stalls},
       {"random_short_blocks", Mix{60, 20, 5, 1}, 4000, 85, 1, 1, 20, smooth},
       {"random_breakpoints", Mix{40, 40, 5, 1}, 3000, 40, 1, 1, 100, stalls, 0x100},
+      {"random_other_path", Mix{}, 3000, 30, 1, 1, 20, stalls, 0x3000, 35},
+      {"random_other_path_short", Mix{60, 20, 5, 1}, 4000, 85, 0, 1, 20, smooth, 0x400, 50},
   };
 
   unsigned index = 0;
@@ -842,6 +940,11 @@ void random_tests(Result& result, uint64_t seed) {
         *phase = kStopped;
       }
       item.block.legacy_only = random() % 2;
+      if (config.other_path_percent && *phase == kRunning &&
+          random() % 100 < config.other_path_percent) {
+        item.block.other_path = true;
+        item.block.legacy_only = false;
+      }
       *pc = taken ? (random() % 8 == 0 ? ((*pc & ~uint64_t(31)) + 32) : target())
                   : (*pc & ~uint64_t(31)) + 32;
       return true;
@@ -851,13 +954,14 @@ void random_tests(Result& result, uint64_t seed) {
     const Stats& s = bench.stats;
     std::printf("%-32s %s (%llu windows, %llu groups, %llu slots, %llu pairs, %llu straddlers, "
                 "%llu partial, %llu empty, %llu faults, %llu breakpoints, %llu five-slot, "
-                "%llu two-block)\n",
+                "%llu two-block, %llu other-path, %llu handed carries)\n",
                 config.name, good ? "pass" : "FAIL", (unsigned long long)s.windows,
                 (unsigned long long)s.groups, (unsigned long long)s.slots,
                 (unsigned long long)s.fused, (unsigned long long)s.straddlers,
                 (unsigned long long)s.partial, (unsigned long long)s.empty,
                 (unsigned long long)s.faults, (unsigned long long)s.breakpoints,
-                (unsigned long long)s.five, (unsigned long long)s.two_blocks);
+                (unsigned long long)s.five, (unsigned long long)s.two_blocks,
+                (unsigned long long)s.other_path, (unsigned long long)s.handed_carry);
     result.add(config.name, good);
   }
 }

@@ -16,6 +16,9 @@ module tb_aligner
   input  fault_e                             fetch_fault_i,
   input  fault_e                             window_fault_i,
   input  logic                               legacy_only_i,
+  input  logic                               after_uoc_i,
+  input  logic                               uoc_carry_i,
+  input  logic             [           15:0] uoc_carry_bits_i,
   input  logic             [WINDOW_BITS-1:0] data_i,
   output logic                               window_credit_o,
   output logic             [ALIGN_WIDTH-1:0] slot_valid_o,
@@ -43,6 +46,9 @@ module tb_aligner
     window.fetch.bkpt_mask = bkpt_mask_i;
     window.fetch.fault = fetch_fault_i;
     window.fetch.legacy_only = legacy_only_i;
+    window.fetch.after_uoc = after_uoc_i;
+    window.fetch.uoc_carry = uoc_carry_i;
+    window.fetch.uoc_carry_bits = uoc_carry_bits_i;
     window.data = data_i;
     window.fault = window_fault_i;
   end
