@@ -49,6 +49,7 @@ module tk_icache
     output logic fencei_ready_o,
     output logic fencei_done_o,
     output logic fencei_resync_req_o,
+    output logic fencei_flash_o,
     input  logic resync_valid_i,
 
     // STATUS
@@ -629,6 +630,7 @@ module tk_icache
 
   assign fencei_ready_o = rst_ni && fence_q == FENCE_IDLE;
   assign fence_flash = fence_q == FENCE_FLASH;
+  assign fencei_flash_o = fence_flash;
   assign fencei_resync_req_o = fence_q == FENCE_FLASH || fence_q == FENCE_RESYNC;
   assign fencei_done_o = fence_q == FENCE_DONE;
 
