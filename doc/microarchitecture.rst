@@ -3,16 +3,18 @@ Tinker-UOC microarchitecture
 
 The front end is a chain of decoupled units joined by valid/ready or credit
 interfaces. Blocks enter the FTQ from the predictor, are translated, and are
-issued in order. On the legacy path a block is read from the instruction
+issued in order to stage U1 of the path controller, which sends each block
+to one of two paths. On the legacy path a block is read from the instruction
 cache (I1, I2), split into instructions by the aligner (P, X), decoded and
 fused (D1, D2) and written to the micro-op queue, which feeds rename six
-micro-ops per cycle. Every RAM access takes two stages, an address stage and
+micro-ops per cycle. The micro-op cache path is described in its own
+section below. Every RAM access takes two stages, an address stage and
 a data stage that registers the macro's output.
 
 .. code-block:: text
 
-   predictor ──► FTQ ──► I1 I2 ──► fetch buffer ─► P X ──► D1 D2 ──► queue ──► rename
-                  │      icache      (aligner)    (aligner)  (decoder)   │
+   predictor ──► FTQ ─► U1 ─► I1 I2 ──► fetch buffer ─► P X ──► D1 D2 ──► queue ──► rename
+                  │           icache      (aligner)    (aligner)  (decoder)   │
                   ├─ ITLB    │                                          │
                   │          ├─ L2 miss / fill / snoop                  │
                   ◄──────────┴── snoop check ◄── delivery report ◄──────┘
@@ -37,7 +39,13 @@ Units
    * - ``tk_decoder``
      - expansion, RV64GC decode, pair merge, nop elimination, up to four
        micro-ops per cycle
-   * - ``tk_uop_queue``
+   * - ``tk_path_ctrl``
+     - U1 path choice, carry handoff, legacy issue queue, write order,
+       build write slot
+  * - ``tk_uop_cache``
+     - tags in flops, data banks, packer, build buffer, reuse filter,
+       invalidation
+  * - ``tk_uop_queue``
      - 48 entries, six in and six out per cycle, delivery report
    * - ``tk_regs``
      - configuration, breakpoints, status, counters
@@ -55,13 +63,26 @@ its in-flight state at the edge that ends a flush cycle. The instruction
 cache restores all fetch-buffer credits at that edge, and the aligner
 empties its buffer at the same edge. An outstanding L2 miss survives.
 
-FTQ to instruction cache
-~~~~~~~~~~~~~~~~~~~~~~~~
+FTQ to U1
+~~~~~~~~~
 
-``fetch_valid``/``fetch_ready`` with a ``fetch_t`` presented from a register:
-sequence number, VA and PA window, start and end halfword, taken, sequential,
-the 17-bit breakpoint mask (bit 0 for halfword -1, bit i+1 for halfword i),
-the translation fault, legacy-only, ASID and translation enable.
+The FTQ shows its two oldest unissued blocks as ``present_valid`` and
+``present`` (slot 0 oldest), each a ``fetch_t`` from a register: sequence
+number, VA and PA window, start and end halfword, taken, sequential, the
+17-bit breakpoint mask (bit 0 for halfword -1, bit i+1 for halfword i), the
+translation fault, legacy-only, ASID and translation enable. U1 takes slot 0
+or both slots with ``present_take`` in the same cycle, and the FTQ refills the
+slots from its ring for the next cycle. ``next_seq`` is the sequence number
+the next enqueued block will get, which after a flush is the number of the
+next block U1 sees.
+
+U1 to instruction cache
+~~~~~~~~~~~~~~~~~~~~~~~
+
+U1 writes every block it sends to the legacy path into a two-entry legacy
+issue queue, and the head entry drives ``fetch_valid``/``fetch_ready`` from a
+register. The FTQ leaves the handoff fields of ``fetch_t`` at 0 and U1 fills
+them in (``after_uoc``, ``uoc_carry``, ``uoc_carry_bits``, ``uoc_carry_ptr``).
 
 Instruction cache to aligner
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -80,8 +101,15 @@ instruction or the marker of a block with no instruction. Each slot carries
 its PC, raw bits, whether it is compressed or a straddler, its exact
 breakpoint match, its fault, ``fuse_next`` (it fuses with the next slot),
 ``last`` (last slot of its block) and the block's sequence number. A group
-holds at most four micro-op units and slots of at most two blocks. The fifth
-slot is used only for the second half of a pair that starts in the fourth.
+holds at most four micro-op units and slots of at most two blocks, and two
+blocks share a group only when their sequence numbers are consecutive. The
+fifth slot is used only for the second half of a pair that starts in the
+fourth.
+
+For a block with ``after_uoc`` set the aligner ignores its own carry. It
+takes ``uoc_carry_bits`` as the carried halfword when ``uoc_carry`` is set,
+and no carry otherwise. The straddler's PC and breakpoint bit follow the
+usual rules.
 
 Decoder to queue
 ~~~~~~~~~~~~~~~~
@@ -145,6 +173,11 @@ same cycle without waiting for a data read.
 A build's write slot is granted in a cycle in which U1 takes no block. U1
 grants at once when it has nothing to take, and otherwise after the request
 has waited ``BUILD_WAIT_MAX`` cycles.
+
+The instruction cache pulses ``fencei_flash`` in the cycle its valid bits are
+flash-cleared, and the micro-op cache clears its own in the same cycle. The
+build sees a breakpoint register write one cycle after the register changes,
+at the rising edge of the register block's resync request.
 
 Write order
 ~~~~~~~~~~~

@@ -16,4 +16,11 @@ tk_aligner.sv
 tk_decode_slot.sv
 tk_decoder.sv
 tk_uop_queue.sv
+tk_uop_cache_tags.sv
+tk_uop_cache_build.sv
+tk_uop_cache_filter.sv
+tk_uop_cache_packer.sv
+tk_uop_cache_data.sv
+tk_uop_cache.sv
+tk_path_ctrl.sv
 tk_frontend.sv

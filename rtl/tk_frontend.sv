@@ -4,76 +4,72 @@
 module tk_frontend
   import tk_pkg::*;
 #(
-  parameter int unsigned FTQ_ENTRIES = FTQ_DEPTH,
-  parameter int unsigned UQ_ENTRIES = UQ_DEPTH
+    parameter int unsigned FTQ_ENTRIES = FTQ_DEPTH,
+    parameter int unsigned UQ_ENTRIES  = UQ_DEPTH,
+    parameter int unsigned UC_SETS_P   = UC_SETS,
+    parameter int unsigned UC_WAYS_P   = UC_WAYS
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // PREDICTOR
-  input  logic        [PRED_WIDTH-1:0] pred_valid_i,
-  input  pred_block_t [PRED_WIDTH-1:0] pred_block_i,
-  output logic                         pred_ready_o,
-  output logic                         resync_valid_o,
-  output va_t                          resync_pc_o,
+    // PREDICTOR
+    input  logic        [PRED_WIDTH-1:0] pred_valid_i,
+    input  pred_block_t [PRED_WIDTH-1:0] pred_block_i,
+    output logic                         pred_ready_o,
+    output logic                         resync_valid_o,
+    output va_t                          resync_pc_o,
 
-  // ITLB
-  output logic   itlb_req_valid_o,
-  input  logic   itlb_req_ready_i,
-  output vpn_t   itlb_req_vpn_o,
-  output asid_t  itlb_req_asid_o,
-  output logic   itlb_req_xlate_o,
-  input  logic   itlb_resp_valid_i,
-  input  ppn_t   itlb_resp_ppn_i,
-  input  fault_e itlb_resp_fault_i,
+    // ITLB
+    output logic   itlb_req_valid_o,
+    input  logic   itlb_req_ready_i,
+    output vpn_t   itlb_req_vpn_o,
+    output asid_t  itlb_req_asid_o,
+    output logic   itlb_req_xlate_o,
+    input  logic   itlb_resp_valid_i,
+    input  ppn_t   itlb_resp_ppn_i,
+    input  fault_e itlb_resp_fault_i,
 
-  // L2
-  output logic                   l2_req_valid_o,
-  input  logic                   l2_req_ready_i,
-  output pa_line_t               l2_req_line_o,
-  input  logic                   l2_fill_valid_i,
-  input  logic [WINDOW_BITS-1:0] l2_fill_data_i,
-  input  logic                   l2_fill_error_i,
-  input  logic                   l2_snoop_valid_i,
-  output logic                   l2_snoop_ready_o,
-  input  pa_line_t               l2_snoop_line_i,
-  output logic                   l2_snoop_ack_valid_o,
-  input  logic                   l2_snoop_ack_ready_i,
+    // L2
+    output logic                       l2_req_valid_o,
+    input  logic                       l2_req_ready_i,
+    output pa_line_t                   l2_req_line_o,
+    input  logic                       l2_fill_valid_i,
+    input  logic     [WINDOW_BITS-1:0] l2_fill_data_i,
+    input  logic                       l2_fill_error_i,
+    input  logic                       l2_snoop_valid_i,
+    output logic                       l2_snoop_ready_o,
+    input  pa_line_t                   l2_snoop_line_i,
+    output logic                       l2_snoop_ack_valid_o,
+    input  logic                       l2_snoop_ack_ready_i,
 
-  // RENAME
-  output logic [DELIVER_WIDTH-1:0] uop_valid_o,
-  output uop_t [DELIVER_WIDTH-1:0] uop_o,
-  input  logic                     uop_ready_i,
-  input  logic                     redirect_valid_i,
-  input  va_t                      redirect_pc_i,
-  input  asid_t                    redirect_asid_i,
-  input  logic                     redirect_xlate_i,
+    // RENAME
+    output logic  [DELIVER_WIDTH-1:0] uop_valid_o,
+    output uop_t  [DELIVER_WIDTH-1:0] uop_o,
+    input  logic                      uop_ready_i,
+    input  logic                      redirect_valid_i,
+    input  va_t                       redirect_pc_i,
+    input  asid_t                     redirect_asid_i,
+    input  logic                      redirect_xlate_i,
 
-  // MAINTENANCE
-  input  logic  fencei_valid_i,
-  output logic  fencei_ready_o,
-  output logic  fencei_done_o,
-  input  logic  sfence_valid_i,
-  output logic  sfence_ready_o,
-  // The sfence.vma scope selects micro-op cache entries, which are not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-port"
-  input  logic  sfence_all_i,
-  input  asid_t sfence_asid_i,
-  `pragma diagnostic pop
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic  sfence_done_o,
+    // MAINTENANCE
+    input  logic  fencei_valid_i,
+    output logic  fencei_ready_o,
+    output logic  fencei_done_o,
+    input  logic  sfence_valid_i,
+    output logic  sfence_ready_o,
+    input  logic  sfence_all_i,
+    input  asid_t sfence_asid_i,
+    output logic  sfence_done_o,
 
-  // REGISTERS
-  input  logic                  reg_req_valid_i,
-  output logic                  reg_req_ready_o,
-  input  logic                  reg_req_write_i,
-  input  logic [REG_ADDR_W-1:0] reg_req_addr_i,
-  input  logic [REG_DATA_W-1:0] reg_req_wdata_i,
-  output logic                  reg_resp_valid_o,
-  output logic [REG_DATA_W-1:0] reg_resp_rdata_o,
-  output logic                  reg_resp_error_o
+    // REGISTERS
+    input  logic                  reg_req_valid_i,
+    output logic                  reg_req_ready_o,
+    input  logic                  reg_req_write_i,
+    input  logic [REG_ADDR_W-1:0] reg_req_addr_i,
+    input  logic [REG_DATA_W-1:0] reg_req_wdata_i,
+    output logic                  reg_resp_valid_o,
+    output logic [REG_DATA_W-1:0] reg_resp_rdata_o,
+    output logic                  reg_resp_error_o
 );
 
 
@@ -89,19 +85,58 @@ module tk_frontend
   assign resync_valid_o = resync_valid;
 
   // CONFIGURATION
-  // Read by the micro-op cache and path controller, which are not built yet.
+  // The gating, wake and watchdog fields are read by the power part, which
+  // is not built yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   config_t config_q;
-  `pragma diagnostic pop
   /* verilator lint_on UNUSEDSIGNAL */
   bkpt_t [BKPT_COUNT-1:0] bkpt;
+  logic bkpt_write;
+  logic bkpt_resync_req_q;
 
-  // FTQ TO INSTRUCTION CACHE
+  // FTQ TO U1
+  logic [1:0] present_valid;
+  fetch_t [1:0] present;
+  logic [1:0] present_take;
+  seq_t ftq_next_seq;
+
+  // U1 TO MICRO-OP CACHE
+  logic [1:0] lookup_valid;
+  uc_key_t [1:0] lookup_key;
+  logic lookup_carry;
+  logic lookup_taken;
+  logic [1:0] lookup_hit;
+  uc_hit_t [1:0] lookup_info;
+  logic [1:0] read_valid;
+  uc_read_t [1:0] read;
+  logic read_ready;
+  logic [1:0] legacy_valid;
+  fetch_t [1:0] legacy;
+
+  // U1 TO INSTRUCTION CACHE
   logic fetch_valid;
   logic fetch_ready;
   fetch_t fetch;
+
+  // PACKER TO WRITE ORDER
+  logic pack_valid;
+  logic [DELIVER_WIDTH-1:0] pack_uop_valid;
+  uop_t [DELIVER_WIDTH-1:0] pack_uop;
+  logic [PACK_DONE_W-1:0] pack_done;
+  logic pack_ready;
+
+  // BUILD
+  logic [DECODE_WIDTH-1:0] build_valid;
+  logic [1:0] build_done_valid;
+  logic slot_req;
+  logic slot_grant;
+  logic uoc_built;
+  logic uoc_aborted;
+
+  // PATH STATUS
+  logic stream_mode;
+  logic [1:0] uoc_lookups;
+  logic [1:0] uoc_hits;
 
   // INSTRUCTION CACHE TO ALIGNER
   logic window_valid;
@@ -116,14 +151,9 @@ module tk_frontend
   // DECODER TO QUEUE
   logic [DECODE_WIDTH-1:0] dec_valid;
   uop_t [DECODE_WIDTH-1:0] dec_uop;
-  // Read by the micro-op cache and path controller, which are not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic [1:0] dec_done_valid;
   seq_t [1:0] dec_done_seq;
-  `pragma diagnostic pop
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic dec_ready;
   logic [DELIVER_WIDTH-1:0] wr_valid;
   uop_t [DELIVER_WIDTH-1:0] wr_uop;
   logic wr_ready;
@@ -140,16 +170,11 @@ module tk_frontend
   pa_line_t snoop_check_line;
   logic snoop_check_hit;
 
-  // EVICTION NOTICES
-  // Read by the micro-op cache and path controller, which are not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  // EVICTION NOTICES AND FENCE.I
   logic evict_valid;
   logic [IC_SET_W-1:0] evict_set;
   logic [IC_WAYS-1:0] evict_ways;
-  `pragma diagnostic pop
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic fencei_flash;
 
   // STATUS AND EVENTS
   logic ic_data_read;
@@ -160,150 +185,256 @@ module tk_frontend
   status_t status;
 
   // SFENCE.VMA
+  logic sfence_take;
   logic sfence_done_q;
 
   tk_ftq #(
-    .ENTRIES(FTQ_ENTRIES)
+      .ENTRIES(FTQ_ENTRIES)
   ) u_ftq (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .flush_i            (flush),
-    .pred_valid_i       (pred_valid_i),
-    .pred_block_i       (pred_block_i),
-    .pred_ready_o       (pred_ready_o),
-    .redirect_valid_i   (redirect_valid_i),
-    .redirect_pc_i      (redirect_pc_i),
-    .redirect_asid_i    (redirect_asid_i),
-    .redirect_xlate_i   (redirect_xlate_i),
-    .resync_req_i       (resync_req),
-    .resync_valid_o     (resync_valid),
-    .resync_pc_o        (resync_pc_o),
-    .itlb_req_valid_o   (itlb_req_valid_o),
-    .itlb_req_ready_i   (itlb_req_ready_i),
-    .itlb_req_vpn_o     (itlb_req_vpn_o),
-    .itlb_req_asid_o    (itlb_req_asid_o),
-    .itlb_req_xlate_o   (itlb_req_xlate_o),
-    .itlb_resp_valid_i  (itlb_resp_valid_i),
-    .itlb_resp_ppn_i    (itlb_resp_ppn_i),
-    .itlb_resp_fault_i  (itlb_resp_fault_i),
-    .sfence_i           (sfence_valid_i & sfence_ready_o),
-    .bkpt_i             (bkpt),
-    .fetch_valid_o      (fetch_valid),
-    .fetch_ready_i      (fetch_ready),
-    .fetch_o            (fetch),
-    .deliver_valid_i    (deliver_valid),
-    .deliver_i          (deliver),
-    .snoop_check_valid_i(snoop_check_valid),
-    .snoop_check_line_i (snoop_check_line),
-    .snoop_check_hit_o  (snoop_check_hit)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush),
+      .pred_valid_i       (pred_valid_i),
+      .pred_block_i       (pred_block_i),
+      .pred_ready_o       (pred_ready_o),
+      .redirect_valid_i   (redirect_valid_i),
+      .redirect_pc_i      (redirect_pc_i),
+      .redirect_asid_i    (redirect_asid_i),
+      .redirect_xlate_i   (redirect_xlate_i),
+      .resync_req_i       (resync_req),
+      .resync_valid_o     (resync_valid),
+      .resync_pc_o        (resync_pc_o),
+      .itlb_req_valid_o   (itlb_req_valid_o),
+      .itlb_req_ready_i   (itlb_req_ready_i),
+      .itlb_req_vpn_o     (itlb_req_vpn_o),
+      .itlb_req_asid_o    (itlb_req_asid_o),
+      .itlb_req_xlate_o   (itlb_req_xlate_o),
+      .itlb_resp_valid_i  (itlb_resp_valid_i),
+      .itlb_resp_ppn_i    (itlb_resp_ppn_i),
+      .itlb_resp_fault_i  (itlb_resp_fault_i),
+      .sfence_i           (sfence_take),
+      .bkpt_i             (bkpt),
+      .present_valid_o    (present_valid),
+      .present_o          (present),
+      .present_take_i     (present_take),
+      .next_seq_o         (ftq_next_seq),
+      .deliver_valid_i    (deliver_valid),
+      .deliver_i          (deliver),
+      .snoop_check_valid_i(snoop_check_valid),
+      .snoop_check_line_i (snoop_check_line),
+      .snoop_check_hit_o  (snoop_check_hit)
   );
 
   tk_icache u_icache (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .flush_i             (flush),
-    .fetch_valid_i       (fetch_valid),
-    .fetch_ready_o       (fetch_ready),
-    .fetch_i             (fetch),
-    .window_valid_o      (window_valid),
-    .window_o            (window),
-    .window_credit_i     (window_credit),
-    .l2_req_valid_o      (l2_req_valid_o),
-    .l2_req_ready_i      (l2_req_ready_i),
-    .l2_req_line_o       (l2_req_line_o),
-    .l2_fill_valid_i     (l2_fill_valid_i),
-    .l2_fill_data_i      (l2_fill_data_i),
-    .l2_fill_error_i     (l2_fill_error_i),
-    .l2_snoop_valid_i    (l2_snoop_valid_i),
-    .l2_snoop_ready_o    (l2_snoop_ready_o),
-    .l2_snoop_line_i     (l2_snoop_line_i),
-    .l2_snoop_ack_valid_o(l2_snoop_ack_valid_o),
-    .l2_snoop_ack_ready_i(l2_snoop_ack_ready_i),
-    .snoop_check_valid_o (snoop_check_valid),
-    .snoop_check_line_o  (snoop_check_line),
-    .snoop_check_hit_i   (snoop_check_hit),
-    .evict_valid_o       (evict_valid),
-    .evict_set_o         (evict_set),
-    .evict_ways_o        (evict_ways),
-    .fencei_valid_i      (fencei_valid_i),
-    .fencei_ready_o      (fencei_ready_o),
-    .fencei_done_o       (fencei_done_o),
-    .fencei_resync_req_o (fencei_resync_req),
-    .resync_valid_i      (resync_valid),
-    .ic_data_read_o      (ic_data_read),
-    .parity_error_o      (parity_error),
-    .snoop_hit_o         (snoop_hit),
-    .errinfo_o           (errinfo)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (flush),
+      .fetch_valid_i       (fetch_valid),
+      .fetch_ready_o       (fetch_ready),
+      .fetch_i             (fetch),
+      .window_valid_o      (window_valid),
+      .window_o            (window),
+      .window_credit_i     (window_credit),
+      .l2_req_valid_o      (l2_req_valid_o),
+      .l2_req_ready_i      (l2_req_ready_i),
+      .l2_req_line_o       (l2_req_line_o),
+      .l2_fill_valid_i     (l2_fill_valid_i),
+      .l2_fill_data_i      (l2_fill_data_i),
+      .l2_fill_error_i     (l2_fill_error_i),
+      .l2_snoop_valid_i    (l2_snoop_valid_i),
+      .l2_snoop_ready_o    (l2_snoop_ready_o),
+      .l2_snoop_line_i     (l2_snoop_line_i),
+      .l2_snoop_ack_valid_o(l2_snoop_ack_valid_o),
+      .l2_snoop_ack_ready_i(l2_snoop_ack_ready_i),
+      .snoop_check_valid_o (snoop_check_valid),
+      .snoop_check_line_o  (snoop_check_line),
+      .snoop_check_hit_i   (snoop_check_hit),
+      .evict_valid_o       (evict_valid),
+      .evict_set_o         (evict_set),
+      .evict_ways_o        (evict_ways),
+      .fencei_valid_i      (fencei_valid_i),
+      .fencei_ready_o      (fencei_ready_o),
+      .fencei_done_o       (fencei_done_o),
+      .fencei_resync_req_o (fencei_resync_req),
+      .fencei_flash_o      (fencei_flash),
+      .resync_valid_i      (resync_valid),
+      .ic_data_read_o      (ic_data_read),
+      .parity_error_o      (parity_error),
+      .snoop_hit_o         (snoop_hit),
+      .errinfo_o           (errinfo)
   );
 
   tk_aligner u_aligner (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .flush_i        (flush),
-    .window_valid_i (window_valid),
-    .window_i       (window),
-    .window_credit_o(window_credit),
-    .slot_valid_o   (slot_valid),
-    .slot_o         (slot),
-    .slot_ready_i   (slot_ready)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .window_valid_i (window_valid),
+      .window_i       (window),
+      .window_credit_o(window_credit),
+      .slot_valid_o   (slot_valid),
+      .slot_o         (slot),
+      .slot_ready_i   (slot_ready)
   );
 
   tk_decoder u_decoder (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (flush),
-    .slot_valid_i(slot_valid),
-    .slot_i      (slot),
-    .slot_ready_o(slot_ready),
-    .uop_valid_o (dec_valid),
-    .uop_o       (dec_uop),
-    .done_valid_o(dec_done_valid),
-    .done_seq_o  (dec_done_seq),
-    .uop_ready_i (wr_ready)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .slot_valid_i(slot_valid),
+      .slot_i      (slot),
+      .slot_ready_o(slot_ready),
+      .uop_valid_o (dec_valid),
+      .uop_o       (dec_uop),
+      .done_valid_o(dec_done_valid),
+      .done_seq_o  (dec_done_seq),
+      .uop_ready_i (dec_ready)
   );
 
-  // LEGACY WRITES
-  // Every block takes the legacy path until the path controller lands.
-  always_comb begin
-    wr_valid = '0;
-    wr_uop = '0;
-    for (int slot_index = 0; slot_index < DECODE_WIDTH; slot_index++) begin
-      wr_valid[slot_index] = dec_valid[slot_index];
-      wr_uop[slot_index] = dec_uop[slot_index];
-    end
-  end
+  tk_path_ctrl #(
+      .SETS(UC_SETS_P)
+  ) u_path_ctrl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush),
+      .uoc_en_i        (config_q.uoc_en),
+      .force_legacy_i  (config_q.force_legacy),
+      .present_valid_i (present_valid),
+      .present_i       (present),
+      .present_take_o  (present_take),
+      .ftq_next_seq_i  (ftq_next_seq),
+      .lookup_valid_o  (lookup_valid),
+      .lookup_key_o    (lookup_key),
+      .lookup_carry_o  (lookup_carry),
+      .lookup_taken_o  (lookup_taken),
+      .lookup_hit_i    (lookup_hit),
+      .lookup_info_i   (lookup_info),
+      .read_valid_o    (read_valid),
+      .read_o          (read),
+      .read_ready_i    (read_ready),
+      .legacy_valid_o  (legacy_valid),
+      .legacy_o        (legacy),
+      .fetch_valid_o   (fetch_valid),
+      .fetch_ready_i   (fetch_ready),
+      .fetch_o         (fetch),
+      .i1_allow_i      (1'b1),
+      .dec_valid_i     (dec_valid),
+      .dec_uop_i       (dec_uop),
+      .dec_done_valid_i(dec_done_valid),
+      .dec_done_seq_i  (dec_done_seq),
+      .dec_ready_o     (dec_ready),
+      .pack_valid_i    (pack_valid),
+      .pack_uop_valid_i(pack_uop_valid),
+      .pack_uop_i      (pack_uop),
+      .pack_done_i     (pack_done),
+      .pack_ready_o    (pack_ready),
+      .wr_valid_o      (wr_valid),
+      .wr_uop_o        (wr_uop),
+      .wr_ready_i      (wr_ready),
+      .slot_req_i      (slot_req),
+      .slot_grant_o    (slot_grant),
+      .stream_mode_o   (stream_mode),
+      .lookups_o       (uoc_lookups),
+      .hits_o          (uoc_hits)
+  );
+
+  // BUILD INPUT
+  // The build sees a decoder group only in the cycle the queue writes it.
+  assign build_valid = dec_valid & {DECODE_WIDTH{dec_ready}};
+  assign build_done_valid = dec_done_valid & {2{dec_ready}};
+
+  tk_uop_cache #(
+      .SETS(UC_SETS_P),
+      .WAYS(UC_WAYS_P)
+  ) u_uop_cache (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush),
+      .redirect_i        (redirect_valid_i),
+      .uoc_en_i          (config_q.uoc_en),
+      .filter_en_i       (config_q.filter_en),
+      .filter_interval_i (config_q.filter_interval),
+      .lookup_valid_i    (lookup_valid),
+      .lookup_key_i      (lookup_key),
+      .lookup_carry_i    (lookup_carry),
+      .lookup_taken_i    (lookup_taken),
+      .lookup_hit_o      (lookup_hit),
+      .lookup_info_o     (lookup_info),
+      .read_valid_i      (read_valid),
+      .read_i            (read),
+      .read_ready_o      (read_ready),
+      .legacy_valid_i    (legacy_valid),
+      .legacy_i          (legacy),
+      .window_valid_i    (window_valid),
+      .window_i          (window),
+      .build_valid_i     (build_valid),
+      .build_uop_i       (dec_uop),
+      .build_done_valid_i(build_done_valid),
+      .build_done_seq_i  (dec_done_seq),
+      .pack_valid_o      (pack_valid),
+      .pack_uop_valid_o  (pack_uop_valid),
+      .pack_uop_o        (pack_uop),
+      .pack_done_o       (pack_done),
+      .pack_ready_i      (pack_ready),
+      .slot_req_o        (slot_req),
+      .slot_grant_i      (slot_grant),
+      .evict_valid_i     (evict_valid),
+      .evict_set_i       (evict_set),
+      .evict_ways_i      (evict_ways),
+      .fencei_i          (fencei_flash),
+      .sfence_valid_i    (sfence_take),
+      .sfence_all_i      (sfence_all_i),
+      .sfence_asid_i     (sfence_asid_i),
+      .bkpt_write_i      (bkpt_write),
+      .built_o           (uoc_built),
+      .aborted_o         (uoc_aborted)
+  );
 
   tk_uop_queue #(
-    .ENTRIES(UQ_ENTRIES)
+      .ENTRIES(UQ_ENTRIES)
   ) u_uop_queue (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .flush_i         (flush),
-    .resync_i        (resync_valid),
-    .wr_valid_i      (wr_valid),
-    .wr_uop_i        (wr_uop),
-    .wr_ready_o      (wr_ready),
-    .uop_valid_o     (uop_valid_o),
-    .uop_o           (uop_o),
-    .uop_ready_i     (uop_ready_i),
-    .deliver_valid_o (deliver_valid),
-    .deliver_o       (deliver),
-    .deliver_uoc_o   (deliver_uoc),
-    .deliver_legacy_o(deliver_legacy),
-    .deliver_insts_o (deliver_insts)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush),
+      .resync_i        (resync_valid),
+      .wr_valid_i      (wr_valid),
+      .wr_uop_i        (wr_uop),
+      .wr_ready_o      (wr_ready),
+      .uop_valid_o     (uop_valid_o),
+      .uop_o           (uop_o),
+      .uop_ready_i     (uop_ready_i),
+      .deliver_valid_o (deliver_valid),
+      .deliver_o       (deliver),
+      .deliver_uoc_o   (deliver_uoc),
+      .deliver_legacy_o(deliver_legacy),
+      .deliver_insts_o (deliver_insts)
   );
 
   // MAINTENANCE
-  // sfence.vma completes in one cycle while the legacy path is the only one.
+  // sfence.vma takes one cycle, as the micro-op cache invalidates by ASID in
+  // the cycle it is taken.
   assign sfence_ready_o = rst_ni;
+  assign sfence_take = sfence_valid_i && sfence_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sfence_done_q <= 1'b0;
     end else begin
-      sfence_done_q <= sfence_valid_i;
+      sfence_done_q <= sfence_take;
     end
   end
+
+  // BREAKPOINT WRITES
+  // The register block raises its resync request in the cycle after a
+  // breakpoint write lands, so the rising edge marks the write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bkpt_resync_req_q <= 1'b0;
+    end else begin
+      bkpt_resync_req_q <= bkpt_resync_req;
+    end
+  end
+
+  assign bkpt_write = bkpt_resync_req && !bkpt_resync_req_q;
 
   assign sfence_done_o = sfence_done_q;
 
@@ -317,28 +448,35 @@ module tk_frontend
     events.parity_error = parity_error;
     events.snoop_hit = snoop_hit;
     events.resync = resync_valid;
+    events.uoc_lookups = uoc_lookups;
+    events.uoc_hits = uoc_hits;
+    events.uoc_build = uoc_built;
+    events.uoc_abort = uoc_aborted;
   end
 
-  assign status = '0;
+  always_comb begin
+    status = '0;
+    status.stream_mode = stream_mode;
+  end
 
   tk_regs u_regs (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .req_valid_i      (reg_req_valid_i),
-    .req_ready_o      (reg_req_ready_o),
-    .req_write_i      (reg_req_write_i),
-    .req_addr_i       (reg_req_addr_i),
-    .req_wdata_i      (reg_req_wdata_i),
-    .resp_valid_o     (reg_resp_valid_o),
-    .resp_rdata_o     (reg_resp_rdata_o),
-    .resp_error_o     (reg_resp_error_o),
-    .config_o         (config_q),
-    .bkpt_o           (bkpt),
-    .bkpt_resync_req_o(bkpt_resync_req),
-    .resync_valid_i   (resync_valid),
-    .status_i         (status),
-    .errinfo_i        (errinfo),
-    .events_i         (events)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_i      (reg_req_valid_i),
+      .req_ready_o      (reg_req_ready_o),
+      .req_write_i      (reg_req_write_i),
+      .req_addr_i       (reg_req_addr_i),
+      .req_wdata_i      (reg_req_wdata_i),
+      .resp_valid_o     (reg_resp_valid_o),
+      .resp_rdata_o     (reg_resp_rdata_o),
+      .resp_error_o     (reg_resp_error_o),
+      .config_o         (config_q),
+      .bkpt_o           (bkpt),
+      .bkpt_resync_req_o(bkpt_resync_req),
+      .resync_valid_i   (resync_valid),
+      .status_i         (status),
+      .errinfo_i        (errinfo),
+      .events_i         (events)
   );
 
   // ASSERTIONS
