@@ -42,10 +42,10 @@ Units
    * - ``tk_path_ctrl``
      - U1 path choice, carry handoff, legacy issue queue, write order,
        build write slot
-  * - ``tk_uop_cache``
+   * - ``tk_uop_cache``
      - tags in flops, data banks, packer, build buffer, reuse filter,
        invalidation
-  * - ``tk_uop_queue``
+   * - ``tk_uop_queue``
      - 48 entries, six in and six out per cycle, delivery report
    * - ``tk_regs``
      - configuration, breakpoints, status, counters
