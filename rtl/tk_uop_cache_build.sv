@@ -115,7 +115,8 @@ module tk_uop_cache_build
   typedef enum logic [2:0] {
     BUILD_IDLE,
     BUILD_CAPTURE,  // collecting the block's micro-ops
-    BUILD_WAIT,     // complete, waiting for the write slot
+    BUILD_PLAN,     // complete, the tags plan its ways
+    BUILD_WAIT,     // waiting for the write slot
     BUILD_WRITE,    // one line per cycle
     BUILD_COMMIT    // tags become valid
   } build_state_e;
@@ -510,6 +511,7 @@ module tk_uop_cache_build
     case (state_q)
       BUILD_IDLE: abort = start && (start_marked || too_many || exception_seen);
       BUILD_CAPTURE: abort = hard_abort || own_hit || flush_i || too_many || exception_seen;
+      BUILD_PLAN: abort = hard_abort || own_hit || stop_q;
       BUILD_WAIT: abort = hard_abort || own_hit || stop_q;
       BUILD_WRITE: abort = hard_abort || own_hit;
       BUILD_COMMIT: abort = hard_abort || own_hit;
@@ -535,7 +537,7 @@ module tk_uop_cache_build
           if (abort) begin
             aborted_o = 1'b1;
           end else begin
-            state_d = complete ? BUILD_WAIT : BUILD_CAPTURE;
+            state_d = complete ? BUILD_PLAN : BUILD_CAPTURE;
           end
         end
       end
@@ -544,6 +546,14 @@ module tk_uop_cache_build
           state_d   = BUILD_IDLE;
           aborted_o = 1'b1;
         end else if (complete) begin
+          state_d = BUILD_PLAN;
+        end
+      end
+      BUILD_PLAN: begin
+        if (abort) begin
+          state_d   = BUILD_IDLE;
+          aborted_o = 1'b1;
+        end else begin
           state_d = BUILD_WAIT;
         end
       end

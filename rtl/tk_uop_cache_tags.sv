@@ -311,8 +311,11 @@ module tk_uop_cache_tags
   end
 
   // ALLOCATION
-  // The build's set is examined in its write slot: duplicate check, pinned
-  // ways, the window's way budget and one way per line.
+  // The ways are planned every cycle while the build waits and the plan is
+  // registered, so the write slot only applies it. Between the plan and the
+  // slot the set can only lose entries and the reads only drain, because the
+  // slot comes in a cycle in which U1 takes no block, so the plan stays
+  // legal. The duplicate check is made in the slot itself.
   set_t alloc_set;
   tag_t alloc_tag;
   way_entry_t alloc_row[WAYS];
@@ -327,6 +330,10 @@ module tk_uop_cache_tags
   way_mask_t available;
   way_mask_t chosen;
   way_mask_t [UC_MAX_LINES-1:0] line_pick;
+  logic plan_found_q;
+  way_mask_t plan_victims_q;
+  way_mask_t plan_chosen_q;
+  way_mask_t [UC_MAX_LINES-1:0] plan_pick_q;
   way_mask_t bank_mask;
   way_mask_t candidates;
   way_count_t own_count;
@@ -448,12 +455,26 @@ module tk_uop_cache_tags
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_found_q   <= 1'b0;
+      plan_victims_q <= '0;
+      plan_chosen_q  <= '0;
+      plan_pick_q    <= '0;
+    end else begin
+      plan_found_q   <= ways_found;
+      plan_victims_q <= victims;
+      plan_chosen_q  <= chosen;
+      plan_pick_q    <= line_pick;
+    end
+  end
+
   assign alloc_duplicate_o = |duplicate;
-  assign alloc_ok_o = ways_found && !alloc_duplicate_o;
+  assign alloc_ok_o = plan_found_q && !alloc_duplicate_o;
   assign alloc_fire = alloc_valid_i && alloc_ok_o;
 
   for (genvar k = 0; k < UC_MAX_LINES; k++) begin : g_alloc_way
-    assign alloc_way_o[k] = way_number(line_pick[k]);
+    assign alloc_way_o[k] = way_number(plan_pick_q[k]);
   end
 
   always_comb begin
@@ -479,7 +500,7 @@ module tk_uop_cache_tags
     if (alloc_fire) begin
       for (int unsigned k = 0; k < MAX_LINES; k++) begin
         for (int unsigned w = 0; w < WAYS; w++) begin
-          if (line_pick[k][w]) begin
+          if (plan_pick_q[k][w]) begin
             entry_q[alloc_set][w] <= alloc_entry;
             entry_q[alloc_set][w].layout.line <= line_count_t'(k);
           end
@@ -504,12 +525,12 @@ module tk_uop_cache_tags
         pending_d[s] = '0;
       end
       if (alloc_fire && alloc_set == set_t'(s)) begin
-        valid_d[s] = valid_d[s] & ~victims;
+        valid_d[s] = valid_d[s] & ~plan_victims_q;
       end
       valid_d[s]   = valid_d[s] & ~invalidate[s];
       pending_d[s] = pending_d[s] & ~invalidate[s];
       if (alloc_fire && alloc_set == set_t'(s)) begin
-        pending_d[s] = pending_d[s] | chosen;
+        pending_d[s] = pending_d[s] | plan_chosen_q;
       end
       commit_ok_o = commit_ok_o | (commit_i && |(pending_q[s] & ~invalidate[s]));
     end
@@ -543,6 +564,11 @@ module tk_uop_cache_tags
   way_mask_t entry_mask;
   int unsigned pending_sets;
   logic hit_lines_legal;
+  logic window_fit_now;
+
+  assign window_fit_now = count_ways(
+      own & ~plan_victims_q
+  ) + way_count_t'(alloc_lines_i) <= MAX_LINES_COUNT;
 
   assign hit_lines_legal = lookup_info_o[0].lines != '0 &&
       int'(lookup_info_o[0].lines) <= int'(MAX_LINES);
@@ -598,21 +624,22 @@ module tk_uop_cache_tags
   `TK_ASSERT(LookupHitLines, lookup_hit_o[0] |-> hit_lines_legal)
 
   // Allocation
-  `TK_ASSERT(AllocNotPinned, alloc_fire |-> (chosen & pinned) == '0)
+  `TK_ASSERT(AllocNotPinned, alloc_fire |-> (plan_chosen_q & pinned) == '0)
+  `TK_ASSERT(AllocChosenFree,
+             alloc_fire |-> (plan_chosen_q & alloc_valid_row & ~plan_victims_q) == '0)
   `TK_ASSERT(AllocLines,
              alloc_valid_i |-> alloc_lines_i != '0 && int'(alloc_lines_i) <= int'(MAX_LINES))
   `TK_ASSERT(AllocNoPendingBuild, alloc_valid_i |-> !commit_i && !cancel_i)
-  `TK_ASSERT(AllocWindowBudget, alloc_fire |-> count_ways(own & ~victims
-                                ) + way_count_t'(alloc_lines_i) <= MAX_LINES_COUNT)
+  `TK_ASSERT(AllocWindowBudget, alloc_fire |-> window_fit_now)
   `TK_ASSERT(CommitAndCancelApart, !(commit_i && cancel_i))
 
   `TK_ASSERT_KNOWN(LookupHitKnown, lookup_hit_o)
   `TK_ASSERT_KNOWN(AllocResultKnown, alloc_valid_i ? {alloc_duplicate_o, alloc_ok_o} : 2'b00)
 
   `TK_COVER(CoverSecondWithCarry, lookup_hit_o[1] && carry_in1)
-  `TK_COVER(CoverOwnEviction, alloc_fire && own_evict != '0)
-  `TK_COVER(CoverVictim, alloc_fire && (victims & ~own_evict) != '0)
-  `TK_COVER(CoverPinnedRefusal, alloc_valid_i && !alloc_duplicate_o && !ways_found)
+  `TK_COVER(CoverOwnEviction, alloc_fire && (plan_victims_q & own) != '0)
+  `TK_COVER(CoverVictim, alloc_fire && (plan_victims_q & ~own) != '0)
+  `TK_COVER(CoverPinnedRefusal, alloc_valid_i && !alloc_duplicate_o && !plan_found_q)
   `TK_COVER(CoverCommitCancelled, commit_i && !commit_ok_o)
 `endif
 
