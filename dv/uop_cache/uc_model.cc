@@ -32,8 +32,8 @@ std::string Uop::str() const {
 
 std::string Key::str() const {
   char text[120];
-  std::snprintf(text, sizeof text, "window %s asid %u xlate %u [%u..%u] carry %u",
-                hex(window).c_str(), asid, xlate, start, end, carry);
+  std::snprintf(text, sizeof text, "window %s asid %u xlate %u [%u..%u]%s carry %u",
+                hex(window).c_str(), asid, xlate, start, end, taken ? " taken" : "", carry);
   return text;
 }
 
@@ -97,14 +97,7 @@ void Model::sfence(bool all, unsigned asid) {
   sfence_asid_ = asid;
   for (auto it = entries_.begin(); it != entries_.end();) {
     auto next = std::next(it);
-    if (all || it->first.asid == asid) {
-      // An entry fetched without translation may or may not count as the ASID's
-      if (!all && !it->first.xlate) {
-        it->second.sure = false;
-      } else {
-        remove(it);
-      }
-    }
+    if (all || it->first.asid == asid) remove(it);
     it = next;
   }
 }
@@ -130,8 +123,22 @@ void Model::reset() {
   settle_after_ = now_ + 1;
   filter_.clear();
   filter_count_ = 0;
+  filter_last_.clear();
+  legacy_count_ = 0;
+  uoc_en_changed_ = false;
   notices_.clear();
   last_notices_.clear();
+}
+
+void Model::set_uoc_en(bool enable) {
+  if (enable == uoc_en) return;
+  uoc_en = enable;
+  uoc_en_changed_ = true;
+  uoc_en_changed_at_ = now_;
+  for (Row& row : rows_)
+    if (row.valid && !row.block.legacy_only && row.block.fault == 0 && !stopped_)
+      row.candidate = Tri::kMaybe;
+  drop_build(Tri::kMaybe, "UOC_EN changed", false);
 }
 
 // LOOKUP
@@ -183,10 +190,26 @@ void Model::legacy(const LegacyBlock& block) {
     filter_.clear();
     filter_count_ = 0;
   }
-  Tri filter = !filter_en ? Tri::kYes : seen ? Tri::kYes : strict_filter ? Tri::kNo : Tri::kMaybe;
+
+  // Without the strict filter the hash may alias and the clear may fall a
+  // block or two either way, so only a sighting well inside the current
+  // interval is certain
+  uint64_t index = legacy_count_++;
+  auto last = filter_last_.find(hashed);
+  bool inside = last != filter_last_.end();
+  if (inside && filter_interval != 0)
+    inside = last->second >= 2 && (last->second - 2) / filter_interval == (index + 2) / filter_interval;
+  filter_last_[hashed] = index;
+  Tri filter;
+  if (!filter_en) filter = Tri::kYes;
+  else if (strict_filter) filter = seen ? Tri::kYes : Tri::kNo;
+  else filter = inside ? Tri::kYes : Tri::kMaybe;
 
   bool eligible = uoc_en && !block.legacy_only && block.fault == 0 && !stopped_;
   row.candidate = eligible ? filter : Tri::kNo;
+  if (uoc_en_changed_ && now_ <= uoc_en_changed_at_ + 3 && !block.legacy_only && block.fault == 0 &&
+      !stopped_)
+    row.candidate = Tri::kMaybe;
 }
 
 void Model::window(const WindowReport& report) {
@@ -203,7 +226,10 @@ void Model::window(const WindowReport& report) {
   // cycle before also applies to it
   for (const Notice& notice : last_notices_) {
     if (report.ptr.hit_by(notice.set, notice.ways)) row.mark = Tri::kYes;
-    if (report.prev_valid && report.prev.hit_by(notice.set, notice.ways)) row.prev_marked = true;
+    if (report.prev_valid && report.prev.hit_by(notice.set, notice.ways)) {
+      if (row.block.after_uoc) row.stale_marked = true;
+      else row.prev_marked = true;
+    }
   }
 }
 
@@ -213,8 +239,10 @@ void Model::apply_notice_to_rows(const Notice& notice) {
       row.prev_marked = true;
     if (!row.valid || !row.window_seen) continue;
     if (row.report.ptr.hit_by(notice.set, notice.ways)) row.mark = Tri::kYes;
-    if (row.report.prev_valid && row.report.prev.hit_by(notice.set, notice.ways))
-      row.prev_marked = true;
+    if (row.report.prev_valid && row.report.prev.hit_by(notice.set, notice.ways)) {
+      if (row.block.after_uoc) row.stale_marked = true;
+      else row.prev_marked = true;
+    }
   }
 }
 
@@ -228,7 +256,7 @@ void Model::build_uop(const Uop& uop) {
   }
   if (build_ && build_->phase == Phase::kCapturing && build_->seq == uop.seq) {
     build_->uops.push_back(uop);
-    if (uop.exc != kExcNone && uop.exc != kExcPartial) drop_build(Tri::kYes, "exception", true);
+    if (uop.exc != kExcNone) drop_build(Tri::kYes, "exception", true);
     if (build_->uops.size() > kLineUops * line_limit()) drop_build(Tri::kYes, "too many lines", true);
     return;
   }
@@ -243,8 +271,9 @@ void Model::build_uop(const Uop& uop) {
   build_->seq = uop.seq;
   build_->row = row;
   build_->uops.push_back(uop);
+  if (row.candidate == Tri::kMaybe) drop_build(Tri::kMaybe, "open candidate", false);
   apply_marks();
-  if (uop.exc != kExcNone && uop.exc != kExcPartial) drop_build(Tri::kYes, "exception", true);
+  if (uop.exc != kExcNone) drop_build(Tri::kYes, "exception", true);
   ++stats.captures;
 }
 
@@ -271,6 +300,7 @@ void Model::build_done(unsigned seq) {
   build_ = Build{};
   build_->seq = seq;
   build_->row = row;
+  if (row.candidate == Tri::kMaybe) drop_build(Tri::kMaybe, "open candidate", false);
   ++stats.captures;
   finish_build();
 }
@@ -303,8 +333,13 @@ Entry Model::make_entry(const Build& build) const {
   entry.carry_out = !build.row.block.taken && build.row.block.key.end == 15 && ends_at_14;
   entry.carry_bits = build.row.report.halfword15;
   entry.ptr = build.row.report.ptr;
-  entry.prev_valid = build.carry && build.row.report.prev_valid;
-  entry.prev = build.row.report.prev;
+  if (build.row.block.carry_ptr_valid) {
+    entry.prev_valid = build.carry;
+    entry.prev = build.row.block.carry_ptr;
+  } else {
+    entry.prev_valid = build.carry && build.row.report.prev_valid && !build.row.block.after_uoc;
+    entry.prev = build.row.report.prev;
+  }
   return entry;
 }
 
@@ -319,10 +354,16 @@ void Model::apply_marks() {
   bool carry = !build.uops.empty() && (build.uops.front().pc >> 5) != window;
   drop_build(row.mark, "marked in flight", false);
   if (row.prev_marked && known) drop_build(carry ? Tri::kYes : Tri::kMaybe, "previous line", false);
+  if (row.stale_marked) drop_build(Tri::kMaybe, "window's previous line", false);
   if (carry) {
     const Row& before = rows_[(build.seq + kSeqModulo - 1) % kRows];
-    if (before.valid && before.block.seq == (build.seq + kSeqModulo - 1) % kSeqModulo)
+    if (before.valid && before.block.seq == (build.seq + kSeqModulo - 1) % kSeqModulo) {
       drop_build(before.mark, "previous block marked", false);
+      // The row before is marked by its own previous-line pointer too, and the
+      // unit may or may not look at that pointer for a block without carry-in
+      if (before.prev_marked || before.stale_marked)
+        drop_build(Tri::kMaybe, "previous block's previous line", false);
+    }
   }
 }
 
@@ -337,7 +378,7 @@ void Model::finish_build() {
 
   if (!row.window_seen) errors_.push_back("bench: done report before the window report");
   for (const Uop& uop : build.uops)
-    if (uop.exc != kExcNone && uop.exc != kExcPartial) drop_build(Tri::kYes, "exception", true);
+    if (uop.exc != kExcNone) drop_build(Tri::kYes, "exception", true);
   if (lines_for(build.uops.size()) > line_limit()) drop_build(Tri::kYes, "too many lines", true);
   apply_marks();
   if (stopped_) drop_build(Tri::kYes, "builds stopped by sfence.vma", false);
@@ -351,9 +392,12 @@ bool Model::build_hit_by_notice(const Notice& notice, Tri& how) const {
   how = Tri::kNo;
   bool carry_line = row.block.carry_ptr_valid && row.block.carry_ptr.hit_by(notice.set, notice.ways);
   if (!row.window_seen && !carry_line) return false;
+  bool report_prev = row.window_seen && row.report.prev_valid &&
+                     row.report.prev.hit_by(notice.set, notice.ways);
   if (row.window_seen && row.report.ptr.hit_by(notice.set, notice.ways)) how = Tri::kYes;
-  if (how == Tri::kNo && (carry_line || (row.window_seen && row.report.prev_valid &&
-                                         row.report.prev.hit_by(notice.set, notice.ways)))) {
+  if (how == Tri::kNo && !carry_line && report_prev && row.block.after_uoc) {
+    how = Tri::kMaybe;
+  } else if (how == Tri::kNo && (carry_line || report_prev)) {
     bool carry_known = build_->phase != Phase::kCapturing || !build_->uops.empty();
     bool carry = !build_->uops.empty() && (build_->uops.front().pc >> 5) != row.block.key.window;
     how = carry_known && !carry ? Tri::kMaybe : carry_known ? Tri::kYes : Tri::kMaybe;
@@ -372,6 +416,18 @@ void Model::apply_causes() {
     Tri how;
     if (build_ && build_hit_by_notice(notice, how))
       drop_build(how, "eviction notice", build_->phase == Phase::kGranted && how == Tri::kYes);
+    if (build_ && build_->phase != Phase::kGranted) {
+      // A mark on the row before reaches a carry-in build as it is captured
+      unsigned before_seq = (build_->seq + kSeqModulo - 1) % kSeqModulo;
+      const Row& before = rows_[before_seq % kRows];
+      bool no_carry = !build_->uops.empty() &&
+                      (build_->uops.front().pc >> 5) == build_->row.block.key.window;
+      bool named = before.window_seen &&
+                   (before.report.ptr.hit_by(notice.set, notice.ways) ||
+                    (before.report.prev_valid && before.report.prev.hit_by(notice.set, notice.ways)));
+      if (!no_carry && before.valid && before.block.seq == before_seq && named)
+        drop_build(Tri::kMaybe, "previous block's line", false);
+    }
   }
   if (sfence_ && build_) {
     bool match = sfence_all_ || build_->row.block.key.asid == sfence_asid_;

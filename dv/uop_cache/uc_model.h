@@ -66,9 +66,10 @@ struct Key {
   bool xlate = false;
   unsigned start = 0;
   unsigned end = 15;
+  bool taken = false;
   bool carry = false;
 
-  auto tie() const { return std::tie(window, asid, xlate, start, end, carry); }
+  auto tie() const { return std::tie(window, asid, xlate, start, end, taken, carry); }
   bool operator<(const Key& other) const { return tie() < other.tie(); }
   bool operator==(const Key& other) const { return tie() == other.tie(); }
   std::string str() const;
@@ -98,6 +99,7 @@ struct LegacyBlock {
   bool taken = false;
   bool legacy_only = false;
   unsigned fault = 0;
+  bool after_uoc = false;        // right behind a block sent to the micro-op cache
   bool carry_ptr_valid = false;  // U1 handed over a halfword from a cached entry
   Pointer carry_ptr;             // the line that halfword was built from
 };
@@ -137,6 +139,10 @@ class Model {
   bool filter_en = false;
   unsigned filter_interval = 4096;
   bool strict_filter = true;  // a block the filter has not seen is never built
+
+  // A change of UOC_EN leaves the blocks in flight open, since the documents
+  // do not say in which stage the unit samples it
+  void set_uoc_en(bool enable);
 
   // CYCLE
   // Each cycle the bench calls begin(), then the invalidation inputs, then
@@ -185,6 +191,7 @@ class Model {
     WindowReport report;
     Tri mark = Tri::kNo;
     bool prev_marked = false;  // a notice named the previous-line pointer
+    bool stale_marked = false;  // a notice named the window's previous line behind a cached block
     bool started = false;      // first micro-op or done seen
   };
 
@@ -243,6 +250,10 @@ class Model {
   // Reuse filter
   std::set<std::tuple<unsigned, uint64_t, unsigned>> filter_;
   unsigned filter_count_ = 0;
+  std::map<std::tuple<unsigned, uint64_t, unsigned>, uint64_t> filter_last_;  // legacy block index
+  uint64_t legacy_count_ = 0;
+  uint64_t uoc_en_changed_at_ = 0;
+  bool uoc_en_changed_ = false;
 };
 
 std::string hex(uint64_t value);
