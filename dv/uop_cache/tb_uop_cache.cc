@@ -114,7 +114,7 @@ Bits from_port(const VlWide<N>& port, unsigned width) {
 }
 
 constexpr unsigned kUopBits = 134;
-constexpr unsigned kKeyBits = 59;
+constexpr unsigned kKeyBits = 60;
 constexpr unsigned kHitBits = 38;
 constexpr unsigned kReadBits = 23;
 constexpr unsigned kFetchBits = 154;
@@ -175,6 +175,7 @@ void put_key(Bits& bits, unsigned slot, const Key& key) {
   w.put(1, key.xlate);
   w.put(4, key.start);
   w.put(4, key.end);
+  w.put(1, key.taken);
 }
 
 struct HitInfo {
@@ -233,6 +234,7 @@ struct Block {
     key.xlate = xlate;
     key.start = start;
     key.end = end;
+    key.taken = taken;
     key.carry = carry;
     return key;
   }
@@ -388,8 +390,7 @@ class Code {
 
 // STIMULUS ITEMS
 struct Probe {
-  Key key0;
-  bool taken0 = false;
+  Key key0;  // its taken flag also drives lookup_taken_i
   bool two = false;
   Key key1;  // its carry is ignored; the unit derives it
   Tri expect0 = Tri::kMaybe;
@@ -508,6 +509,10 @@ class Bench {
     uint64_t window_cycle = 0;
     std::vector<Uop> uops;
     size_t emitted = 0;
+    bool after_uoc = false;
+    bool uoc_carry = false;
+    unsigned uoc_carry_bits = 0;
+    Pointer uoc_carry_ptr;
     // Micro-op cache path
     std::vector<Uop> expect;
     size_t delivered = 0;
@@ -677,6 +682,7 @@ class Bench {
     stream_mode_ = true;
     last_uoc_carry_ = false;
     prev_block_.reset();
+    last_window_valid_ = false;
     held_valid_ = false;
     grant_armed_ = true;
     grant_wait_ = 0;
@@ -705,7 +711,6 @@ class Bench {
 
   // CYCLE
   void step() {
-    model_.uoc_en = uoc_en;
     model_.filter_en = filter_en;
     model_.filter_interval = filter_interval;
     if (events_.reset) {
@@ -720,6 +725,7 @@ class Bench {
       report("read_ready_o low in the first cycle after reset");
     first_after_reset_ = false;
     model_.begin(cycle_);
+    model_.set_uoc_en(uoc_en);
 
     // Invalidation inputs
     if (events_.evict) {
@@ -826,6 +832,7 @@ class Bench {
     for (const std::string& text : model_.end(slot_req_now_, built, aborted)) report(text);
 
     if (events_.flush) {
+      last_window_valid_ = false;
       pending_.clear();
       flights_.clear();
       held_valid_ = false;
@@ -869,14 +876,14 @@ class Bench {
     return true;
   }
 
-  void set_lookups(const Key& key0, bool taken0, bool two, const Key& key1) {
+  void set_lookups(const Key& key0, bool two, const Key& key1) {
     Bits keys(2 * kKeyBits);
     put_key(keys, 0, key0);
     put_key(keys, 1, two ? key1 : key0);
     to_port(top_->lookup_key_i, keys);
     top_->lookup_valid_i = two ? 3 : 1;
     top_->lookup_carry_i = key0.carry;
-    top_->lookup_taken_i = taken0;
+    top_->lookup_taken_i = key0.taken;
     top_->eval();
     Bits infos = from_port(top_->lookup_info_o, 2 * kHitBits);
     for (unsigned slot = 0; slot < 2; ++slot) {
@@ -887,24 +894,31 @@ class Bench {
   }
 
   void probe(const Probe& item) {
-    set_lookups(item.key0, item.taken0, item.two, item.key1);
-    Expect expect0 = model_.lookup(item.key0);
+    set_lookups(item.key0, item.two, item.key1);
+    Expect expect0 = open_when_disabled(model_.lookup(item.key0));
     bool hit0 = last_hit_[0];
     check_lookup(0, item.key0, expect0, last_info_[0], hit0, "probe");
     if (item.expect0 == Tri::kYes && !hit0) report("probe expected a hit on " + item.key0.str());
     if (item.expect0 == Tri::kNo && hit0) report("probe expected a miss on " + item.key0.str());
     if (item.expect0 != Tri::kMaybe && expect0.hit != Tri::kMaybe && expect0.hit != item.expect0)
       report("model and test disagree on " + item.key0.str());
-    model_.lookup_result(item.key0, hit0);
+    if (uoc_en) model_.lookup_result(item.key0, hit0);
     if (!item.two || !hit0) return;
     Key key1 = item.key1;
-    key1.carry = !item.taken0 && last_info_[0].carry_out;
-    Expect expect1 = model_.lookup(key1);
+    key1.carry = !item.key0.taken && last_info_[0].carry_out;
+    Expect expect1 = open_when_disabled(model_.lookup(key1));
     bool hit1 = last_hit_[1];
     check_lookup(1, key1, expect1, last_info_[1], hit1, "probe");
     if (item.expect1 == Tri::kYes && !hit1) report("probe expected a hit on block 1 " + key1.str());
     if (item.expect1 == Tri::kNo && hit1) report("probe expected a miss on block 1 " + key1.str());
-    model_.lookup_result(key1, hit1);
+    if (uoc_en) model_.lookup_result(key1, hit1);
+  }
+
+  // With UOC_EN clear the unit may report every lookup as a miss, and the
+  // entries stay valid behind it
+  Expect open_when_disabled(Expect expect) const {
+    if (!uoc_en && expect.hit == Tri::kYes) expect.hit = Tri::kMaybe;
+    return expect;
   }
 
   // U1: look up the presented blocks, choose their paths, send them
@@ -913,12 +927,12 @@ class Bench {
     bool two = pending_.size() > 1;
     Block b1 = two ? pending_[1] : Block{};
     Key key0 = b0.key();
-    set_lookups(key0, b0.taken, two, b1.key());
+    set_lookups(key0, two, b1.key());
     bool eligible0 = uoc_en && !b0.legacy_only && b0.fault == 0;
 
-    Expect expect0 = model_.lookup(key0);
+    Expect expect0 = open_when_disabled(model_.lookup(key0));
     bool hit0 = check_lookup(0, key0, expect0, last_info_[0], last_hit_[0], "U1");
-    model_.lookup_result(key0, last_hit_[0]);
+    if (uoc_en) model_.lookup_result(key0, last_hit_[0]);
     if (hit0) ++stats.hits;
 
     bool uoc0;
@@ -992,7 +1006,11 @@ class Bench {
         last_uoc_ptr_ = expect->entry->ptr;
         last_uoc_bits_ = expect->entry->carry_bits;
       } else {
-        put_fetch(legacy, 0, block, flight.seq);
+        flight.after_uoc = block.sequential && prev_block_ && prev_block_->uoc;
+        flight.uoc_carry = flight.after_uoc && last_uoc_carry_;
+        flight.uoc_carry_bits = flight.uoc_carry ? last_uoc_bits_ : 0;
+        if (flight.uoc_carry) flight.uoc_carry_ptr = last_uoc_ptr_;
+        put_fetch(legacy, 0, flight);
         legacy_valid = 1;
         unsigned delay = settings.window_delay_min +
                          pick(settings.window_delay_max - settings.window_delay_min + 1);
@@ -1003,9 +1021,9 @@ class Bench {
         report_block.key = block.key();
         report_block.taken = block.taken;
         report_block.legacy_only = block.legacy_only || block.bkpt_mask != 0;
-        report_block.carry_ptr_valid =
-            block.sequential && prev_block_ && prev_block_->uoc && last_uoc_carry_;
-        report_block.carry_ptr = last_uoc_ptr_;
+        report_block.after_uoc = flight.after_uoc;
+        report_block.carry_ptr_valid = flight.uoc_carry;
+        report_block.carry_ptr = flight.uoc_carry_ptr;
         report_block.fault = block.fault;
         model_.legacy(report_block);
         ++stats.legacy;
@@ -1038,9 +1056,10 @@ class Bench {
     to_port(top_->legacy_i, legacy);
   }
 
-  void put_fetch_fields(Writer& w, const Block& block, unsigned seq) {
-    bool after_uoc = block.sequential && prev_block_ && prev_block_->uoc;
-    w.put(6, seq);
+  // The handoff fields are fixed when U1 sends the block
+  void put_fetch_fields(Writer& w, const Flight& flight) {
+    const Block& block = flight.block;
+    w.put(6, flight.seq);
     w.put(34, block.window);
     w.put(39, block.window);
     w.put(4, block.start);
@@ -1052,16 +1071,16 @@ class Bench {
     w.put(1, block.legacy_only || block.bkpt_mask != 0);
     w.put(16, block.asid);
     w.put(1, block.xlate);
-    w.put(1, after_uoc);
-    w.put(1, after_uoc && last_uoc_carry_);
-    w.put(16, after_uoc && last_uoc_carry_ ? last_uoc_bits_ : 0);
-    w.put(8, after_uoc && last_uoc_carry_ ? last_uoc_ptr_.set : 0);
-    w.put(2, after_uoc && last_uoc_carry_ ? last_uoc_ptr_.way : 0);
+    w.put(1, flight.after_uoc);
+    w.put(1, flight.uoc_carry);
+    w.put(16, flight.uoc_carry_bits);
+    w.put(8, flight.uoc_carry_ptr.set);
+    w.put(2, flight.uoc_carry_ptr.way);
   }
 
-  void put_fetch(Bits& bits, unsigned slot, const Block& block, unsigned seq) {
+  void put_fetch(Bits& bits, unsigned slot, const Flight& flight) {
     Writer w(bits, (slot + 1) * kFetchBits);
-    put_fetch_fields(w, block, seq);
+    put_fetch_fields(w, flight);
   }
 
   // WINDOW REPORT
@@ -1074,14 +1093,23 @@ class Bench {
       bool prev_valid = block.sequential && (block.window & 1) == 0;
       Pointer prev = code_.ic_ptr((block.window - 1) & kWindowMask);
       unsigned v = version(ptr, cycle_);
-      unsigned pv = version(prev, cycle_);
+      unsigned pv = version(flight.uoc_carry ? flight.uoc_carry_ptr : prev, cycle_);
+      if (flight.after_uoc) {
+        // The cache names the line of the last window it sent, which is not
+        // the line of the cached block in front
+        prev_valid = last_window_valid_ && last_window_line_ != (block.window >> 1);
+        prev = prev_valid ? last_window_ptr_ : Pointer{};
+      }
+      last_window_valid_ = block.fault == 0;
+      last_window_line_ = block.window >> 1;
+      last_window_ptr_ = ptr;
       flight.uops = code_.uops(block, v, pv, flight.seq);
       flight.window_sent = true;
       flight.window_cycle = cycle_;
 
       Bits bits(kWindowBits);
       Writer w(bits, kWindowBits);
-      put_fetch_fields(w, block, flight.seq);
+      put_fetch_fields(w, flight);
       std::array<uint16_t, 16> data{};
       for (unsigned i = 0; i < 16; ++i) data[i] = code_.halfword(block.window, i, v);
       for (int i = 15; i >= 0; --i) w.put(16, data[i]);
@@ -1271,6 +1299,9 @@ class Bench {
   std::vector<uint64_t> fencei_cycles_;
   bool trace_ = false;
   int seen_errors_ = 0;
+  bool last_window_valid_ = false;
+  uint64_t last_window_line_ = 0;
+  Pointer last_window_ptr_;
 
  public:
   void trace(const std::string& text) {
@@ -1334,11 +1365,10 @@ Item probe_item(const Key& key, Tri expect) {
   item.probe.expect0 = expect;
   return item;
 }
-Item probe_two(const Key& key0, bool taken0, const Key& key1, Tri expect0, Tri expect1) {
+Item probe_two(const Key& key0, const Key& key1, Tri expect0, Tri expect1) {
   Item item;
   item.kind = Item::kProbe;
   item.probe.key0 = key0;
-  item.probe.taken0 = taken0;
   item.probe.two = true;
   item.probe.key1 = key1;
   item.probe.expect0 = expect0;
@@ -1508,16 +1538,17 @@ void test_lookup_key_fields(Context& context) {
   items.push_back(probe_item(with(key, [](Key& k) { k.end = 6; }), Tri::kNo));
   items.push_back(probe_item(with(key, [](Key& k) { k.end = 8; }), Tri::kNo));
   items.push_back(probe_item(with(key, [](Key& k) { k.carry = true; }), Tri::kNo));
+  items.push_back(probe_item(with(key, [](Key& k) { k.taken = false; }), Tri::kNo));
   items.push_back(probe_item(with(key, [](Key& k) { k.window ^= uint64_t(1) << 33; }), Tri::kNo));
   build(items, other);
   items.push_back(probe_item(key, Tri::kYes));
   items.push_back(probe_item(other.key(), Tri::kYes));
   // Block 1 after a taken block 0 is matched with carry-in clear
-  items.push_back(probe_two(key, true, other.key(), Tri::kYes, Tri::kYes));
-  items.push_back(probe_two(key, true, with(other.key(), [](Key& k) { k.asid = 9; }), Tri::kYes, Tri::kNo));
-  items.push_back(probe_two(key, true, with(other.key(), [](Key& k) { k.xlate = false; }), Tri::kYes, Tri::kNo));
-  items.push_back(probe_two(key, true, with(other.key(), [](Key& k) { k.start = 0; }), Tri::kYes, Tri::kNo));
-  items.push_back(probe_two(key, true, with(other.key(), [](Key& k) { k.end = 9; }), Tri::kYes, Tri::kNo));
+  items.push_back(probe_two(key, other.key(), Tri::kYes, Tri::kYes));
+  items.push_back(probe_two(key, with(other.key(), [](Key& k) { k.asid = 9; }), Tri::kYes, Tri::kNo));
+  items.push_back(probe_two(key, with(other.key(), [](Key& k) { k.xlate = false; }), Tri::kYes, Tri::kNo));
+  items.push_back(probe_two(key, with(other.key(), [](Key& k) { k.start = 0; }), Tri::kYes, Tri::kNo));
+  items.push_back(probe_two(key, with(other.key(), [](Key& k) { k.end = 9; }), Tri::kYes, Tri::kNo));
   deliver(items, a);
   deliver(items, other);
   run_list(context, "lookup_key_fields", code, items);
@@ -1538,9 +1569,9 @@ void test_two_block_carry(Context& context) {
   build(items, y_clear);
   build(items, x_taken);
   Key block1 = y_clear.key();
-  items.push_back(probe_two(x.key(), false, block1, Tri::kYes, Tri::kYes));
-  items.push_back(probe_two(x.key(), true, block1, Tri::kYes, Tri::kYes));
-  items.push_back(probe_two(x_taken.key(), true, block1, Tri::kYes, Tri::kYes));
+  items.push_back(probe_two(x.key(), block1, Tri::kYes, Tri::kYes));
+  items.push_back(probe_item(with(x.key(), [](Key& k) { k.taken = true; }), Tri::kNo));
+  items.push_back(probe_two(x_taken.key(), block1, Tri::kYes, Tri::kYes));
   // Each pair is taken by U1 in one cycle; the packer shows which entry block 1 hit
   for (int round = 0; round < 4; ++round) {
     items.push_back(routed(x, Block::kUoc));
@@ -1653,7 +1684,7 @@ void test_empty_entry(Context& context) {
   build(items, e);
   items.push_back(probe_item(e.key(), Tri::kYes));
   build(items, f);
-  items.push_back(probe_two(e.key(), false, f.key(), Tri::kYes, Tri::kYes));
+  items.push_back(probe_two(e.key(), f.key(), Tri::kYes, Tri::kYes));
   stream_loop(items, e, f, kIterations);
   // Alone, and behind a block whose micro-ops end in the same cycle
   for (unsigned i = 0; i < 4; ++i) deliver(items, e);
@@ -2009,7 +2040,7 @@ void test_sfence(Context& context) {
   items.push_back(probe_item(s1.key(), Tri::kNo));
   items.push_back(probe_item(g.key(), Tri::kNo));
   items.push_back(probe_item(s2.key(), Tri::kYes));
-  items.push_back(probe_item(m1.key(), Tri::kMaybe));
+  items.push_back(probe_item(m1.key(), Tri::kNo));
   // Builds stay stopped until the redirect
   items.push_back(snapshot(counts));
   build(items, h);
@@ -2137,6 +2168,124 @@ void test_filter(Context& context) {
   });
 }
 
+// TAKEN FLAG AND PARTIAL MARKER
+void test_taken_key(Context& context) {
+  Code code(context.seed + 17);
+  uint64_t w = kBase + 500, w2 = w + 1;
+  code.force(w, 4, {2, 2, 2, 2, 2, 1, 2});
+  code.force(w2, 8, {2, 2, 2, 2});
+  Block dangling = make_block(w, 4, 15, false);  // five micro-ops and a dangling halfword
+  Block partial = make_block(w, 4, 15, true);    // the same with a partial marker
+  Block fallthrough = make_block(w2, 8, 15, false);
+  Block taken = make_block(w2, 8, 15, true);     // same micro-ops, other key
+  auto counts = std::make_shared<Counts>();
+  std::vector<Item> items;
+  build(items, dangling);
+  items.push_back(snapshot(counts));
+  build(items, partial);
+  items.push_back(expect_counts(counts, 0, 1, 1, "block ending in a partial marker"));
+  items.push_back(probe_item(partial.key(), Tri::kNo));
+  items.push_back(probe_item(dangling.key(), Tri::kYes));
+  items.push_back(snapshot(counts));
+  build(items, fallthrough);
+  build(items, taken);
+  items.push_back(expect_counts(counts, 2, 0, 0, "blocks that differ only in the taken flag"));
+  items.push_back(probe_item(fallthrough.key(), Tri::kYes));
+  items.push_back(probe_item(taken.key(), Tri::kYes));
+  deliver(items, fallthrough);
+  deliver(items, taken);
+  deliver(items, dangling);
+  run_list(context, "taken_flag_key", code, items);
+}
+
+void test_abort_partial(Context& context) {
+  Code code(context.seed + 18);
+  uint64_t w = kBase + 192;
+  code.force_uniform(w, 2);
+  code.force_uniform(w + 4, 2);
+  Block bad = make_block(w, 0, 14, true);  // seven micro-ops and the partial at halfword 14
+  Block clean = make_block(w + 4, 0, 13, true);
+  auto counts = std::make_shared<Counts>();
+  std::vector<Item> items;
+  items.push_back(snapshot(counts));
+  build(items, bad);
+  items.push_back(expect_counts(counts, 0, 1, 1, "abort_partial_marker"));
+  items.push_back(probe_item(bad.key(), Tri::kNo));
+  items.push_back(snapshot(counts));
+  build(items, clean);
+  items.push_back(expect_counts(counts, 1, 0, 0, "clean build after abort_partial_marker"));
+  deliver(items, clean);
+  run_list(context, "abort_partial_marker", code, items);
+}
+
+// HANDOFF BEHIND A CACHED BLOCK
+void test_after_uoc(Context& context) {
+  Code code(context.seed + 19);
+  uint64_t w0 = kBase + 513, w1 = w0 + 1;  // w1 starts another icache line
+  uint64_t w2 = kBase + 517, w3 = w2 + 1;
+  code.force(w0, 0, {4, 4, 4, 2, 1, 2});
+  code.force_uniform(w1, 1);
+  code.force(w2, 8, {2, 2, 2, 2});
+  code.force_uniform(w3, 1);
+  Block x = make_block(w0, 0, 15, false);             // five micro-ops, carry-out
+  Block y = make_block(w1, 0, 5, true, true, true);   // straddler and five more
+  Block v = make_block(w2, 8, 15, false);             // ends exactly at halfword 15
+  Block z = make_block(w3, 0, 5, true, false, true);  // sequential, no halfword
+  Pointer x_line = code.ic_ptr(w0);
+  auto counts = std::make_shared<Counts>();
+  std::vector<Item> items;
+  build(items, x);
+  build(items, v);  // the cache's last window is now V's, not X's line
+
+  // Straddler whose first halfword comes from X's entry
+  items.push_back(snapshot(counts));
+  items.push_back(routed(x, Block::kUoc));
+  items.push_back(routed(y, Block::kLegacy));
+  items.push_back(marker(Item::kDrain));
+  items.push_back(expect_counts(counts, 1, 0, 0, "straddler handed over from a cached block"));
+  items.push_back(probe_two(x.key(), y.key(), Tri::kYes, Tri::kYes));
+  items.push_back(probe_item(with(y.key(), [](Key& k) { k.carry = false; }), Tri::kNo));
+
+  // Sequential block behind a cached block that leaves no halfword
+  items.push_back(snapshot(counts));
+  items.push_back(routed(v, Block::kUoc));
+  items.push_back(routed(z, Block::kLegacy));
+  items.push_back(marker(Item::kDrain));
+  items.push_back(expect_counts(counts, 1, 0, 0, "block behind a cached block without a halfword"));
+  items.push_back(probe_two(v.key(), z.key(), Tri::kYes, Tri::kYes));
+  items.push_back(probe_item(with(z.key(), [](Key& k) { k.carry = true; }), Tri::kNo));
+  for (int round = 0; round < 2; ++round) {
+    items.push_back(routed(x, Block::kUoc));
+    items.push_back(routed(y, Block::kUoc));
+    items.push_back(marker(Item::kDrain));
+    items.push_back(routed(v, Block::kUoc));
+    items.push_back(routed(z, Block::kUoc));
+    items.push_back(marker(Item::kDrain));
+  }
+
+  // X's line goes, and with it the entry whose straddler began there
+  items.push_back(evict_item(x_line));
+  items.push_back(probe_item(x.key(), Tri::kNo));
+  items.push_back(probe_item(y.key(), Tri::kNo));
+  items.push_back(probe_item(v.key(), Tri::kYes));
+  items.push_back(probe_item(z.key(), Tri::kYes));
+
+  // A notice on the handed-over line while the straddler's block is in flight
+  build(items, x);
+  items.push_back(snapshot(counts));
+  items.push_back(flag_item(Item::kHoldWindows, true));
+  items.push_back(routed(x, Block::kUoc));
+  items.push_back(routed(y, Block::kLegacy));
+  items.push_back(marker(Item::kIdle, 3));
+  items.push_back(evict_item(x_line));
+  items.push_back(flag_item(Item::kHoldWindows, false));
+  items.push_back(marker(Item::kDrain));
+  items.push_back(expect_counts(counts, 0, 0, 1, "notice on the handed-over line in flight"));
+  items.push_back(probe_item(y.key(), Tri::kNo));
+  deliver(items, v);
+  run_list(context, "straddler_after_uoc", code, items);
+}
+
 // RESET
 void test_reset(Context& context) {
   Code code(context.seed + 16);
@@ -2178,6 +2327,8 @@ struct RandomConfig {
   unsigned special;         // legacy-only or faulted blocks, per thousand
   unsigned items;
   Settings settings;
+  unsigned filter_interval = 0;  // the reuse filter is on when this is not 0
+  unsigned toggle = 0;           // UOC_EN flips, per thousand items
 };
 
 void random_test(Context& context, const RandomConfig& config, unsigned index) {
@@ -2278,6 +2429,15 @@ void random_test(Context& context, const RandomConfig& config, unsigned index) {
       return true;
     }
     roll -= std::min(roll, config.flush);
+    if (roll < config.toggle) {
+      item = call_item([](Bench& bench) {
+        bench.uoc_en = !bench.uoc_en;
+        return true;
+      });
+      item.immediate = true;
+      return true;
+    }
+    roll -= std::min(roll, config.toggle);
     if (random() % 300 == 0) {
       item = marker(Item::kIdle, 1 + unsigned(random() % 20));
       item.immediate = true;
@@ -2320,6 +2480,9 @@ void random_test(Context& context, const RandomConfig& config, unsigned index) {
 
   Bench bench(config.name, seed, code);
   bench.settings = config.settings;
+  bench.filter_en = config.filter_interval != 0;
+  if (bench.filter_en) bench.filter_interval = config.filter_interval;
+  bench.model().strict_filter = false;
   bool good = bench.run(source);
   const Stats& s = bench.stats;
   const uc::ModelStats& m = bench.model().stats;
@@ -2355,6 +2518,8 @@ void random_tests(Context& context) {
       {"random_invalidate", 6, 3, 40, 40, 8, 4, 4, 10, 20, 10000, stalls},
       {"random_thrash", 16, 3, kSets, 6, 1, 0, 1, 6, 10, 12000, stalls},
       {"random_backpressure", 6, 3, 40, 8, 2, 1, 1, 6, 10, 8000, slow},
+      {"random_filter", 8, 3, 40, 8, 2, 1, 1, 6, 10, 12000, stalls, 48, 0},
+      {"random_uoc_toggle", 6, 3, 40, 8, 2, 1, 1, 6, 10, 12000, stalls, 0, 6},
   };
   unsigned index = 0;
   for (const RandomConfig& config : configs) random_test(context, config, index++);
@@ -2392,6 +2557,9 @@ int run_main(int argc, char** argv) {
   test_fencei(context);
   test_lines(context);
   test_filter(context);
+  test_taken_key(context);
+  test_abort_partial(context);
+  test_after_uoc(context);
   test_reset(context);
   random_tests(context);
 

@@ -61,7 +61,7 @@ module tb_uop_cache
   // LAYOUT PINS
   // The C++ side packs and unpacks these structs by bit position.
   localparam int unsigned UOP_BITS = 134;
-  localparam int unsigned KEY_BITS = 59;
+  localparam int unsigned KEY_BITS = 60;
   localparam int unsigned HIT_BITS = 38;
   localparam int unsigned READ_BITS = 23;
   localparam int unsigned FETCH_BITS = 154;
