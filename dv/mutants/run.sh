@@ -7,65 +7,249 @@ table=$here/mutants.tsv
 units_file=$here/ci_units.txt
 waivers=$here/waivers.tsv
 equivalent=$here/equivalent.tsv
-out=$root/build/mutants
-limit=${MUTANT_TIMEOUT:-1200}
+out=${MUTANT_BUILD:-$root/build/mutants}
+limit=${MUTANT_TIMEOUT:-900}
+build_limit=${MUTANT_BUILD_TIMEOUT:-3600}
 jobs=${JOBS:-$(nproc)}
 seed=${SEED:-11}
+base=$out/base
 unset MAKEFLAGS MFLAGS MAKELEVEL BUILD VERILATOR
 
+# Paths inside a copy, as dv/tests.mk and dv/aligner/aligner.mk name them
+# with BUILD=build
+HARNESS=build/tk_harness
+RUNS=build/harness/runs
+ALIGNER=build/aligner/Vtb_aligner
+
+# Check lines: a harness or model mismatch (including the cycle watchdog) and
+# an RTL or Verilator assertion
+HARNESS_CHECK='^FAIL [^ ]+ cycle [0-9]+ commit [0-9]+: '
+ALIGNER_CHECK='^FAIL [^ ]+ cycle [0-9]+: '
+ASSERTION='%Error: .*Assertion failed in '
+
+field() {
+  awk -F'\t' -v id="$1" -v column="$2" '$1 == id { print $column }' "$table"
+}
+
+# Every test column names one test: a top-level run of dv/tests.mk
+# (kernel-crc32, test-fence_i) or one aligner test (aligner:NAME).
+kind() {
+  case $1 in
+    aligner:?*) echo aligner ;;
+    test-top | test-aligner | test | '') echo suite ;;
+    *) echo top ;;
+  esac
+}
+
+# Testbench that a row's test, or suite, runs on
+bench() {
+  case $1 in
+    aligner:* | test-aligner) echo aligner ;;
+    *) echo top ;;
+  esac
+}
+
 copy_tree() {
-  rm -rf "$1"
-  mkdir -p "$1"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+  rm -rf "$2"
+  mkdir -p "$2"
+  tar -C "$1" --exclude=./build --exclude=./.git -cf - . | tar -C "$2" -xf -
+}
+
+# A mutant's copy starts from the baseline copy, with the programs and commit
+# logs that the baseline built, since neither depends on the RTL.
+copy_base() {
+  copy_tree "$base" "$1"
+  mkdir -p "$1/build/harness"
+  [[ ! -d $base/build/sw ]] || cp -a "$base/build/sw" "$1/build/"
+  [[ ! -d $base/build/harness/cases ]] || cp -a "$base/build/harness/cases" "$1/build/harness/"
+}
+
+# The line is found by its text, at the place nearest the drawn line number.
+locate() {
+  [[ -f $1 ]] || { echo 0; return; }
+  OLD="$2" awk -v want="$3" '
+    { text = $0; gsub(/^[ ]+|[ ]+$/, "", text) }
+    text == ENVIRON["OLD"] { d = FNR - want; if (d < 0) d = -d; if (!best || d < bestd) { best = FNR; bestd = d } }
+    END { print best + 0 }' "$1"
+}
+
+apply() {
+  NEW="$3" awk -v at="$2" 'FNR == at { match($0, /^[ ]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
+    "$1" >"$1.mutant"
+  mv "$1.mutant" "$1"
+}
+
+# OUTCOMES
+# Each prints a status and the line that decided it. Only a check line is a
+# kill; an exit code alone says nothing about why the test stopped.
+judge_top() {
+  local log=$1 code=$2 line
+  if [[ $code == 0 ]]; then
+    echo "survived	passed"
+  elif line=$(grep -m1 -E "$HARNESS_CHECK" "$log"); then
+    echo "killed	$line"
+  elif line=$(grep -m1 -E "$ASSERTION" "$log"); then
+    echo "killed	$line"
+  elif [[ $code == 124 ]]; then
+    echo "timeout	the run's own time limit"
+  else
+    echo "error	exit $code: $(grep -v '^FAIL .* with no result$' "$log" | tail -1)"
+  fi
+}
+
+# The aligner testbench has no option to run one test, so it runs whole and
+# the row is judged by its own test. An assertion stops the testbench, and
+# is charged to the test that was running, which is the first one of the
+# baseline's order without a result line.
+judge_aligner() {
+  local log=$1 code=$2 name=$3 line running
+  if line=$(grep -m1 -E "^$name +(pass|FAIL)( |$)" "$log"); then
+    if [[ $line =~ ^$name\ +pass ]]; then
+      echo "survived	passed"
+    else
+      echo "killed	$(grep -m1 -E "^FAIL $name[ :]" "$log" || echo "$line")"
+    fi
+    return
+  fi
+  running=$(awk 'NR == FNR { seen[$1] = 1; next } !seen[$1] { print $1; exit }' "$log" "$base/aligner.order")
+  if [[ $code == 124 ]]; then
+    echo "timeout	no result after $limit s"
+  elif [[ $running != "$name" ]]; then
+    echo "error	the testbench stopped in $running, before $name ran"
+  elif line=$(grep -m1 -E "$ASSERTION" "$log"); then
+    echo "killed	$line"
+  else
+    echo "error	exit $code: $(tail -1 "$log")"
+  fi
+}
+
+# Runs one test in a copy whose build is done, and judges it
+run_test() {
+  local dir=$1 test=$2 log code=0
+  case $(kind "$test") in
+    top)
+      rm -f "$dir/$RUNS/$test.status"
+      timeout "$limit" make -C "$dir" --no-print-directory "$RUNS/$test.status" SEED="$seed" JOBS=1 \
+        >"$dir/run.log" 2>&1 || code=$?
+      if [[ ! -f $dir/$RUNS/$test.status ]]; then
+        ((code == 124)) && echo "timeout	no result after $limit s" ||
+          echo "error	make gave no status: $(tail -1 "$dir/run.log")"
+        return
+      fi
+      judge_top "$dir/$RUNS/$test.log" "$(cat "$dir/$RUNS/$test.status")"
+      ;;
+    aligner)
+      log=$dir/build/aligner/run.log
+      timeout "$limit" "$dir/$ALIGNER" --seed "$seed" >"$log" 2>&1 || code=$?
+      judge_aligner "$log" "$code" "${test#aligner:}"
+      ;;
+    *)
+      echo "error	$test names a suite, not one test"
+      ;;
+  esac
+}
+
+# What a test needs built in copy $2: the aligner testbench, or the
+# prerequisites of the run's status file as make lists them (the harness,
+# its program and commit log)
+build_target() {
+  case $(kind "$1"),$(bench "$1") in
+    top,*)
+      { make -C "$2" --no-print-directory -pq "$RUNS/$1.status" 2>/dev/null || true; } |
+        awk -v rule="$RUNS/$1.status:" '$1 == rule { $1 = ""; print; exit }'
+      ;;
+    *,top) echo "$HARNESS" ;;
+    *,aligner) echo "$ALIGNER" ;;
+  esac
 }
 
 # ONE MUTANT
+# Prepares the copy, applies the row and builds it. A build that fails is
+# recorded as nobuild, never as a kill.
+prepare() {
+  local id=$1 dir=$2 file line old new test at target code=0
+  file=$(field "$id" 3)
+  line=$(field "$id" 4)
+  old=$(field "$id" 6)
+  new=$(field "$id" 7)
+  test=$(field "$id" 8)
+  copy_base "$dir"
+  at=$(locate "$dir/$file" "$old" "$line")
+  echo "$at" >"$dir.line"
+  if ((at == 0)); then
+    echo "gone	the drawn line is not in $file"
+    return 1
+  fi
+  apply "$dir/$file" "$at" "$new"
+  target=$(build_target "$test" "$dir")
+  [[ -n $target ]] || { echo "error	make has no rule for $test"; return 1; }
+  timeout "$build_limit" make -C "$dir" --no-print-directory $target JOBS=1 >"$dir/build.log" 2>&1 || code=$?
+  if ((code == 124)); then
+    echo "timeout	the build took more than $build_limit s"
+    return 1
+  elif ((code)); then
+    echo "nobuild	$(grep -m1 -E '%Error|error:' "$dir/build.log" || tail -1 "$dir/build.log")"
+    return 1
+  fi
+}
+
 if [[ ${1:-} == --one ]]; then
   id=$2
-  IFS=$'\t' read -r _ unit file line class old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   dir=$out/$id
-  copy_tree "$dir"
-
-  # A moved line is found by its text, at the place nearest the drawn one
-  at=0
-  [[ ! -f $dir/$file ]] || at=$(OLD="$old" awk -v want="$line" '
-    { text = $0; gsub(/^[ ]+|[ ]+$/, "", text) }
-    text == ENVIRON["OLD"] { d = FNR - want; if (d < 0) d = -d; if (!best || d < bestd) { best = FNR; bestd = d } }
-    END { print best + 0 }' "$dir/$file")
-  status=killed
-  if ((at == 0)); then
-    status=gone
+  if ! verdict=$(prepare "$id" "$dir"); then
+    :
   else
-    NEW="$new" awk -v at="$at" 'FNR == at { match($0, /^[ ]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
-      "$dir/$file" >"$dir/$file.mutant"
-    mv "$dir/$file.mutant" "$dir/$file"
-    module=$(basename "$file" .sv)
-    if ! (cd "$dir" && verilator --lint-only --top-module "$module" \
-      -F rtl/tk_frontend.f $(ls dv/models/fake*.sv 2>/dev/null)) >"$dir.log" 2>&1; then
-      status=nobuild
-    else
-      rc=0
-      timeout "$limit" make -C "$dir" "$test" SEED="$seed" JOBS=1 >>"$dir.log" 2>&1 || rc=$?
-      if ((rc == 0)); then
-        status=survived
-      elif ((rc == 124)); then
-        status=timeout
-      fi
-    fi
+    verdict=$(run_test "$dir" "$(field "$id" 8)")
   fi
-  echo "$status" >"$dir.status"
-  printf '%s\t%s\t%s:%s\t%s\t%s\n' "$id" "$unit" "$file" "$at" "$class" "$status"
+  printf '%s\n' "$verdict" >"$dir.status"
+  printf '%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "$(field "$id" 2)" "$(field "$id" 3)" "$(cat "$dir.line")" \
+    "$(field "$id" 8)" "${verdict%%	*}" "${verdict#*	}"
   exit 0
 fi
 
+# SURVEY
+# Runs every top-level run, or the whole aligner testbench, on one mutant and
+# lists the tests that kill it. Used to name a row's test, never to count it.
+if [[ ${1:-} == --survey-one ]]; then
+  id=$2
+  dir=$out/survey/$id
+  test=$(field "$id" 8)
+  mkdir -p "$out/survey"
+  if ! verdict=$(prepare "$id" "$dir"); then
+    printf '%s\t-\t%s\n' "$id" "$verdict" >"$dir.tsv"
+    exit 0
+  fi
+  : >"$dir.tsv"
+  if [[ $(bench "$test") == aligner ]]; then
+    timeout "$limit" "$dir/$ALIGNER" --seed "$seed" >"$dir/build/aligner/run.log" 2>&1 || true
+    for name in $(cat "$base/aligner.order"); do
+      printf '%s\taligner:%s\t%s\n' "$id" "$name" "$(judge_aligner "$dir/build/aligner/run.log" 1 "$name")" >>"$dir.tsv"
+    done
+  else
+    make -C "$dir" --no-print-directory -k harness-runs SEED="$seed" JOBS=1 >"$dir/runs.log" 2>&1 || true
+    for status in "$dir/$RUNS"/*.status; do
+      run=$(basename "$status" .status)
+      printf '%s\t%s\t%s\n' "$id" "$run" "$(judge_top "$dir/$RUNS/$run.log" "$(cat "$status")")" >>"$dir.tsv"
+    done
+  fi
+  printf '%s: %s\n' "$id" "$(awk -F'\t' '$3 == "killed" { printf "%s ", $2 }' "$dir.tsv")"
+  exit 0
+fi
+
+survey=0
+if [[ ${1:-} == --survey ]]; then
+  survey=1
+  shift
+fi
+
 # SELECTION
+[[ -f $table ]] || { echo "mutants: $table is missing" >&2; exit 1; }
 if [[ ${1:-} == --ci ]]; then
   units=$(grep -v '^$' "$units_file" || true)
   if [[ -z $units ]]; then
     echo "mutants: no unit is listed in $(basename "$units_file"), so none joins CI yet"
     exit 0
   fi
-  [[ -f $table ]] || { echo "mutants: $table is missing" >&2; exit 1; }
   ids=$(awk -F'\t' 'NR == FNR { want[$1] = 1; next } FNR > 1 && want[$2] { print $1 }' <(echo "$units") "$table")
   for unit in $units; do
     awk -F'\t' -v u="$unit" '$2 == u { found = 1 } END { exit !found }' "$table" ||
@@ -74,44 +258,122 @@ if [[ ${1:-} == --ci ]]; then
 elif (($#)); then
   ids="$*"
 else
-  [[ -f $table ]] || { echo "mutants: $table is missing" >&2; exit 1; }
   ids=$(awk -F'\t' 'FNR > 1 { print $1 }' "$table")
 fi
 [[ -n $ids ]] || { echo "mutants: no row selected" >&2; exit 1; }
+for id in $ids; do
+  [[ -n $(field "$id" 1) ]] || { echo "mutants: no row $id" >&2; exit 1; }
+done
+tests=$(for id in $ids; do field "$id" 8; done | sort -u)
 
 # BASELINE
-# Every test must pass on the unchanged design, or a kill means nothing.
+# Every named test must pass on the unchanged design, or a kill means
+# nothing. Its own output gives the aligner testbench's order of tests.
+started=$(date +%s)
+if ((!survey)); then
+  for test in $tests; do
+    [[ $(kind "$test") != suite ]] || { echo "mutants: $test names a suite, not one test" >&2; exit 1; }
+  done
+fi
 mkdir -p "$out"
-copy_tree "$out/base"
-for test in $(for id in $ids; do awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table"; done | sort -u); do
-  if ! timeout "$limit" make -C "$out/base" "$test" SEED="$seed" JOBS="$jobs" >"$out/base-$test.log" 2>&1; then
-    echo "mutants: $test fails without a mutant, see $out/base-$test.log" >&2
-    exit 1
+copy_tree "$root" "$base"
+targets=$(for test in $tests; do build_target "$test" "$base"; done | tr ' ' '\n' | sort -u)
+[[ -n $targets ]] || { echo "mutants: make has no rule for the named tests" >&2; exit 1; }
+if ! make -C "$base" --no-print-directory -j"$jobs" $targets JOBS="$jobs" >"$out/base-build.log" 2>&1; then
+  echo "mutants: the unchanged design does not build, see $out/base-build.log" >&2
+  exit 1
+fi
+: >"$base/aligner.order"
+if [[ $targets == *"$ALIGNER"* ]]; then
+  "$base/$ALIGNER" --seed "$seed" >"$base/build/aligner/run.log" 2>&1 || true
+  awk '$2 == "pass" || $2 == "FAIL" { print $1 }' "$base/build/aligner/run.log" >"$base/aligner.order"
+fi
+
+bad=0
+if ((survey)); then
+  if [[ $targets == *"$HARNESS"* ]]; then
+    make -C "$base" --no-print-directory -k -j"$jobs" harness-runs SEED="$seed" JOBS=1 >"$out/base-runs.log" 2>&1 || true
+    for status in "$base/$RUNS"/*.status; do
+      [[ $(cat "$status") == 0 ]] || { echo "mutants: $(basename "$status" .status) fails without a mutant" >&2; bad=1; }
+    done
   fi
-done
+  if [[ $targets == *"$ALIGNER"* ]] && grep -q FAIL "$base/build/aligner/run.log"; then
+    echo "mutants: the aligner testbench fails without a mutant" >&2
+    bad=1
+  fi
+else
+  top_runs=$(for test in $tests; do [[ $(kind "$test") == top ]] && echo "$RUNS/$test.status"; done || true)
+  [[ -z $top_runs ]] ||
+    make -C "$base" --no-print-directory -k -j"$jobs" $top_runs SEED="$seed" JOBS=1 >"$out/base-runs.log" 2>&1 || true
+  for test in $tests; do
+    case $(kind "$test") in
+      top)
+        if [[ -f $base/$RUNS/$test.status ]]; then
+          verdict=$(judge_top "$base/$RUNS/$test.log" "$(cat "$base/$RUNS/$test.status")")
+        else
+          verdict="error	no status, see $out/base-runs.log"
+        fi
+        ;;
+      aligner)
+        verdict=$(judge_aligner "$base/build/aligner/run.log" 0 "${test#aligner:}")
+        ;;
+    esac
+    if [[ ${verdict%%	*} != survived ]]; then
+      echo "mutants: $test fails without a mutant: ${verdict#*	}" >&2
+      bad=1
+    fi
+  done
+fi
+((!bad)) || exit 1
+echo "mutants: baseline passes ($(($(date +%s) - started)) s)"
+
+if ((survey)); then
+  printf '%s\n' $ids | xargs -P "$jobs" -I{} "$0" --survey-one {}
+  for id in $ids; do cat "$out/survey/$id.tsv"; done >"$out/survey.tsv"
+  echo "mutants: survey in $out/survey.tsv ($(($(date +%s) - started)) s)"
+  exit 0
+fi
 
 # MUTANTS
-rm -f "$out"/*.status
-printf '%s\n' $ids | xargs -P "$jobs" -I{} "$0" --one {}
+for id in $ids; do rm -f "$out/$id.status" "$out/$id.line"; done
+printf '%s\n' $ids | xargs -P "$jobs" -I{} "$0" --one {} | sort >"$out/results.tsv"
+cat "$out/results.tsv"
 
 # SUMMARY
 # A survivor listed in equivalent.tsv is proved equal to the design again
 # here, so the list is never taken on trust.
+listed() {
+  [[ -f $1 ]] && awk -F'\t' -v id="$2" '$1 == id && $2 != "" { found = 1 } END { exit !found }' "$1"
+}
+verdict_of() {
+  cat "$out/$1.status" 2>/dev/null || echo "error	no status"
+}
+
+# The proofs run in parallel, each with its own log
+for id in $ids; do
+  rm -f "$out/$id.proof"
+  if [[ $(verdict_of "$id") == survived* ]] && listed "$equivalent" "$id"; then
+    echo "$id"
+  fi
+done | xargs -r -P "$jobs" -I{} bash -c '"$1" "$2" >"$3/$2.equiv" 2>&1; echo $? >"$3/$2.proof"' _ "$here/equiv.sh" {} "$out"
+
 killed=0 proved=0 waived=0 failed=0
 for id in $ids; do
-  status=$(cat "$out/$id.status")
+  verdict=$(verdict_of "$id")
+  status=${verdict%%	*}
   if [[ $status == killed ]]; then
     killed=$((killed + 1))
-  elif [[ $status == survived ]] && [[ -f $equivalent ]] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$equivalent"; then
-    if "$here/equiv.sh" "$id"; then
+  elif [[ $status == survived ]] && listed "$equivalent" "$id"; then
+    tail -1 "$out/$id.equiv"
+    if [[ $(cat "$out/$id.proof") == 0 ]]; then
       proved=$((proved + 1))
     else
       failed=$((failed + 1))
     fi
-  elif [[ $status == survived ]] && [[ -f $waivers ]] && awk -F'\t' -v id="$id" '$1 == id && $2 != "" { found = 1 } END { exit !found }' "$waivers"; then
+  elif [[ $status == survived ]] && listed "$waivers" "$id"; then
     waived=$((waived + 1))
   else
-    echo "mutants: $id $status"
+    echo "mutants: $id $status: ${verdict#*	}"
     failed=$((failed + 1))
   fi
 done
@@ -119,5 +381,5 @@ if [[ -f $waivers ]] && (($(grep -c . "$waivers") > 2)); then
   echo "mutants: more than two waivers" >&2
   failed=$((failed + 1))
 fi
-echo "mutants: $killed killed, $proved proved equal, $waived waived, $failed not killed"
+echo "mutants: $killed killed, $proved proved equal, $waived waived, $failed neither ($(($(date +%s) - started)) s)"
 ((failed == 0))
