@@ -859,7 +859,7 @@ and has no effect. Reserved fields read as 0 and ignore writes. The C header
      - RO
      - cycles since reset
 
-Counters are 64 bits and wrap. Counters of units not yet built read 0.
+Counters are 64 bits and wrap.
 
 Parity and fill errors
 ----------------------
@@ -989,4 +989,11 @@ testbench. ``name`` is the hierarchical name of the macro model. The
 instruction cache names its arrays ``g_way[N]`` with ``u_tag`` and ``u_data``
 below them. A tag row holds the tag in bits 29 to 0 and its parity bit
 above. The macros that make up one data row share its row number, and one
-flipped bit in a byte and its parity bit is always caught.
+flipped bit in a byte and its parity bit is always caught. The micro-op cache data banks
+carry no parity, so upsets are injected only into the instruction cache's
+arrays.
+
+The top level also has outputs named ``mon_*_o`` that exist only in
+simulation (they are left out when ``SYNTHESIS`` is defined). They show the
+path controller's sends, the instruction cache's I1 and the gating and
+watchdog state to a testbench, and are not part of this specification.
