@@ -188,6 +188,10 @@ module tk_frontend
   logic sfence_take;
   logic sfence_done_q;
 
+  // CLOCK GATES
+  logic aligner_clk;
+  logic decoder_clk;
+
   tk_ftq #(
       .ENTRIES(FTQ_ENTRIES)
   ) u_ftq (
@@ -232,6 +236,7 @@ module tk_frontend
       .fetch_valid_i       (fetch_valid),
       .fetch_ready_o       (fetch_ready),
       .fetch_i             (fetch),
+      .data_clk_en_i       (1'b1),
       .window_valid_o      (window_valid),
       .window_o            (window),
       .window_credit_i     (window_credit),
@@ -264,8 +269,23 @@ module tk_frontend
       .errinfo_o           (errinfo)
   );
 
+  // LEGACY CLOCK GATES
+  tk_clock_gate u_aligner_gate (
+      .clk_i    (clk_i),
+      .en_i     (1'b1),
+      .test_en_i(1'b0),
+      .clk_o    (aligner_clk)
+  );
+
+  tk_clock_gate u_decoder_gate (
+      .clk_i    (clk_i),
+      .en_i     (1'b1),
+      .test_en_i(1'b0),
+      .clk_o    (decoder_clk)
+  );
+
   tk_aligner u_aligner (
-      .clk_i          (clk_i),
+      .clk_i          (aligner_clk),
       .rst_ni         (rst_ni),
       .flush_i        (flush),
       .window_valid_i (window_valid),
@@ -277,7 +297,7 @@ module tk_frontend
   );
 
   tk_decoder u_decoder (
-      .clk_i       (clk_i),
+      .clk_i       (decoder_clk),
       .rst_ni      (rst_ni),
       .flush_i     (flush),
       .slot_valid_i(slot_valid),

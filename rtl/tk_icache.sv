@@ -15,6 +15,7 @@ module tk_icache
     input  logic   fetch_valid_i,
     output logic   fetch_ready_o,
     input  fetch_t fetch_i,
+    input  logic   data_clk_en_i,  // clock enable of the data RAMs
 
     // WINDOWS TO THE ALIGNER
     output logic    window_valid_o,
@@ -226,6 +227,7 @@ module tk_icache
   tk_icache_arrays u_arrays (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .data_clk_en_i   (data_clk_en_i),
       .tag_en_i        (tag_en),
       .tag_we_i        (tag_we),
       .tag_set_i       (tag_set),

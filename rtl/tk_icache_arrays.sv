@@ -21,6 +21,7 @@ module tk_icache_arrays
     output logic [ IC_WAYS-1:0]               tag_parity_ok_o,
 
     // DATA
+    input  logic                   data_clk_en_i,    // clock enable of the data and parity macros
     input  logic [    IC_WAYS-1:0] data_en_i,
     input  logic                   data_we_i,
     input  logic [ DATA_ROW_W-1:0] data_row_i,
@@ -49,6 +50,17 @@ module tk_icache_arrays
   assign tag_write_word  = {^tag_wdata_i, tag_wdata_i};
   assign data_write_word = {byte_parity(data_wdata_i), data_wdata_i};
 
+  // DATA CLOCK GATE
+  // The tags stay on the free clock for snoops and fills.
+  logic data_clk;
+
+  tk_clock_gate u_data_gate (
+      .clk_i    (clk_i),
+      .en_i     (data_clk_en_i),
+      .test_en_i(1'b0),
+      .clk_o    (data_clk)
+  );
+
   // RAMS
   logic [IC_WAYS-1:0][ TAG_WORD_W-1:0] tag_read_word;
   logic [IC_WAYS-1:0][DATA_WORD_W-1:0] data_read_word;
@@ -70,7 +82,7 @@ module tk_icache_arrays
         .DEPTH(DATA_ROWS),
         .WIDTH(DATA_WORD_W)
     ) u_data (
-        .clk_i  (clk_i),
+        .clk_i  (data_clk),
         .en_i   (data_en_i[way]),
         .we_i   (data_we_i),
         .addr_i (data_row_i),
@@ -109,5 +121,6 @@ module tk_icache_arrays
   // ASSERTIONS
   `TK_ASSERT(one_data_read, $onehot0(data_en_i))
   `TK_ASSERT(tag_write_one_way, tag_we_i |-> $onehot(tag_en_i))
+  `TK_ASSERT(data_access_clocked, |data_en_i |-> data_clk_en_i)
 
 endmodule
