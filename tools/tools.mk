@@ -1,9 +1,12 @@
 # SYNTHESIS LINT
 # The clock gate and RAM macros stay black boxes: the gate holds the only
-# intended latch, and the macro models are not synthesized.
-ELAB_BLACKBOXES = tk_clock_gate $(MACROS)
+# intended latch, and the macro models are not synthesized. The clock gate
+# cell is declared by a port list of its own, because gatesyn lint reads no
+# cell library.
+ELAB_CELLS = dv/models/asap7_icg.sv
+ELAB_BLACKBOXES = tk_clock_gate ICGx1_ASAP7_75t_R $(MACROS)
 ELAB = gatesyn lint --top $(TOP) --rules chip --no-latches --threads $(JOBS) \
-  $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) $(addprefix --ours ,$(MACRO_MODELS)) \
+  $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) $(addprefix --ours ,$(ELAB_CELLS) $(MACRO_MODELS)) \
   -F $(RTL_LIST)
 
 # FOUR-STATE SIMULATION
