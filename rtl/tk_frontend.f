@@ -22,5 +22,6 @@ tk_uop_cache_filter.sv
 tk_uop_cache_packer.sv
 tk_uop_cache_data.sv
 tk_uop_cache.sv
+tk_path_power.sv
 tk_path_ctrl.sv
 tk_frontend.sv

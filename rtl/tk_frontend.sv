@@ -12,6 +12,20 @@ module tk_frontend
     input logic clk_i,
     input logic rst_ni,
 
+`ifndef SYNTHESIS
+    // MONITOR
+    // Simulation only, so the testbench can time the wake from U1 to I1.
+    output logic mon_legacy_send_o,    // U1 sends a block to the legacy path
+    output seq_t mon_legacy_seq_o,
+    output logic mon_legacy_switch_o,  // that block follows a block sent to the micro-op cache
+    output logic mon_stream_hit_o,     // U1 sends a block to the micro-op cache
+    output logic mon_fetch_o,          // the instruction cache takes a block into I1
+    output seq_t mon_fetch_seq_o,
+    output logic mon_gated_o,
+    output logic mon_forced_o,
+    output logic mon_wdog_trip_o,
+`endif
+
     // PREDICTOR
     input  logic        [PRED_WIDTH-1:0] pred_valid_i,
     input  pred_block_t [PRED_WIDTH-1:0] pred_block_i,
@@ -79,17 +93,14 @@ module tk_frontend
   logic resync_req;
   logic fencei_resync_req;
   logic bkpt_resync_req;
+  logic wdog_resync_req;
 
   assign flush = redirect_valid_i | resync_valid;
-  assign resync_req = fencei_resync_req | bkpt_resync_req;
+  assign resync_req = fencei_resync_req | bkpt_resync_req | wdog_resync_req;
   assign resync_valid_o = resync_valid;
 
   // CONFIGURATION
-  // The gating, wake and watchdog fields are read by the power part, which
-  // is not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   config_t config_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   bkpt_t [BKPT_COUNT-1:0] bkpt;
   logic bkpt_write;
   logic bkpt_resync_req_q;
@@ -188,7 +199,27 @@ module tk_frontend
   logic sfence_take;
   logic sfence_done_q;
 
-  // CLOCK GATES
+  // GATING, WAKE AND WATCHDOG
+  localparam int unsigned LEGACY_COUNT_W = $clog2(FTQ_ENTRIES + 1);
+
+  typedef logic [LEGACY_COUNT_W-1:0] legacy_count_t;
+
+  logic stream_hit;
+  logic legacy_send;
+  logic legacy_idle;
+  legacy_count_t legacy_count_q;
+  legacy_count_t legacy_count_d;
+  logic miss_open;
+  logic fill_write;
+  logic ftq_pending;
+  logic ic_data_en;
+  logic legacy_en;
+  logic i1_allow;
+  logic wake_first;
+  logic gated;
+  logic forced;
+  logic force_legacy;
+  logic wdog_trip;
   logic aligner_clk;
   logic decoder_clk;
 
@@ -224,6 +255,7 @@ module tk_frontend
       .next_seq_o         (ftq_next_seq),
       .deliver_valid_i    (deliver_valid),
       .deliver_i          (deliver),
+      .pending_o          (ftq_pending),
       .snoop_check_valid_i(snoop_check_valid),
       .snoop_check_line_i (snoop_check_line),
       .snoop_check_hit_o  (snoop_check_hit)
@@ -236,7 +268,8 @@ module tk_frontend
       .fetch_valid_i       (fetch_valid),
       .fetch_ready_o       (fetch_ready),
       .fetch_i             (fetch),
-      .data_clk_en_i       (1'b1),
+      .wake_first_i        (wake_first),
+      .data_clk_en_i       (ic_data_en),
       .window_valid_o      (window_valid),
       .window_o            (window),
       .window_credit_i     (window_credit),
@@ -266,20 +299,22 @@ module tk_frontend
       .ic_data_read_o      (ic_data_read),
       .parity_error_o      (parity_error),
       .snoop_hit_o         (snoop_hit),
-      .errinfo_o           (errinfo)
+      .errinfo_o           (errinfo),
+      .miss_open_o         (miss_open),
+      .fill_write_o        (fill_write)
   );
 
   // LEGACY CLOCK GATES
   tk_clock_gate u_aligner_gate (
       .clk_i    (clk_i),
-      .en_i     (1'b1),
+      .en_i     (legacy_en),
       .test_en_i(1'b0),
       .clk_o    (aligner_clk)
   );
 
   tk_clock_gate u_decoder_gate (
       .clk_i    (clk_i),
-      .en_i     (1'b1),
+      .en_i     (legacy_en),
       .test_en_i(1'b0),
       .clk_o    (decoder_clk)
   );
@@ -317,7 +352,7 @@ module tk_frontend
       .rst_ni          (rst_ni),
       .flush_i         (flush),
       .uoc_en_i        (config_q.uoc_en),
-      .force_legacy_i  (config_q.force_legacy),
+      .force_legacy_i  (force_legacy),
       .present_valid_i (present_valid),
       .present_i       (present),
       .present_take_o  (present_take),
@@ -336,7 +371,7 @@ module tk_frontend
       .fetch_valid_o   (fetch_valid),
       .fetch_ready_i   (fetch_ready),
       .fetch_o         (fetch),
-      .i1_allow_i      (1'b1),
+      .i1_allow_i      (i1_allow),
       .dec_valid_i     (dec_valid),
       .dec_uop_i       (dec_uop),
       .dec_done_valid_i(dec_done_valid),
@@ -361,6 +396,65 @@ module tk_frontend
   // The build sees a decoder group only in the cycle the queue writes it.
   assign build_valid = dec_valid & {DECODE_WIDTH{dec_ready}};
   assign build_done_valid = dec_done_valid & {2{dec_ready}};
+
+  // LEGACY BLOCKS IN FLIGHT
+  // U1 sends at most one block per cycle to the legacy path, and the decoder
+  // reports each of them done exactly once, an empty or faulting block
+  // included, so the count is the number of legacy blocks anywhere from the
+  // issue queue to the decoder. Blocks that the instruction cache or the
+  // aligner drops after a fault are never reported, which keeps the count
+  // above zero until the redirect that must follow. Nothing is sent or
+  // reported in a flush cycle, and the flush empties the whole path.
+  assign legacy_send = |legacy_valid;
+  assign stream_hit = |read_valid;
+
+  always_comb begin
+    legacy_count_d = legacy_count_q + legacy_count_t'(legacy_send) -
+        legacy_count_t'(build_done_valid[0]) - legacy_count_t'(build_done_valid[1]);
+    if (flush) begin
+      legacy_count_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      legacy_count_q <= '0;
+    end else begin
+      legacy_count_q <= legacy_count_d;
+    end
+  end
+
+  assign legacy_idle = legacy_count_q == '0;
+
+  tk_path_power u_path_power (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .resync_valid_i(resync_valid),
+      .gate_en_i     (config_q.gate_en),
+      .sleep_after_i (config_q.sleep_after),
+      .wake_cycles_i (config_q.wake_cycles),
+      .wdog_limit_i  (config_q.wdog_limit),
+      .wdog_force_i  (config_q.wdog_force),
+      .stream_hit_i  (stream_hit),
+      .legacy_send_i (legacy_send),
+      .legacy_idle_i (legacy_idle),
+      .miss_open_i   (miss_open),
+      .fill_write_i  (fill_write),
+      .ic_data_en_o  (ic_data_en),
+      .legacy_en_o   (legacy_en),
+      .i1_allow_o    (i1_allow),
+      .wake_first_o  (wake_first),
+      .gated_o       (gated),
+      .rename_ready_i(uop_ready_i),
+      .ftq_pending_i (ftq_pending),
+      .delivered_i   (deliver_valid),
+      .wdog_resync_o (wdog_resync_req),
+      .forced_o      (forced),
+      .wdog_trip_o   (wdog_trip)
+  );
+
+  assign force_legacy = config_q.force_legacy | forced;
 
   tk_uop_cache #(
       .SETS(UC_SETS_P),
@@ -472,11 +566,15 @@ module tk_frontend
     events.uoc_hits = uoc_hits;
     events.uoc_build = uoc_built;
     events.uoc_abort = uoc_aborted;
+    events.wdog_trip = wdog_trip;
+    events.gated = gated;
   end
 
   always_comb begin
     status = '0;
     status.stream_mode = stream_mode;
+    status.gated = gated;
+    status.forced = forced;
   end
 
   tk_regs u_regs (
@@ -499,8 +597,27 @@ module tk_frontend
       .events_i         (events)
   );
 
+  // MONITOR
+`ifndef SYNTHESIS
+  assign mon_legacy_send_o   = legacy_send;
+  assign mon_legacy_seq_o    = legacy[0].seq;
+  assign mon_legacy_switch_o = legacy_send && (present_take[1] || stream_mode);
+  assign mon_stream_hit_o    = stream_hit;
+  assign mon_fetch_o         = fetch_valid && fetch_ready;
+  assign mon_fetch_seq_o     = fetch.seq;
+  assign mon_gated_o         = gated;
+  assign mon_forced_o        = forced;
+  assign mon_wdog_trip_o     = wdog_trip;
+`endif
+
   // ASSERTIONS
   `TK_ASSERT(uop_valid_contiguous_a, (uop_valid_o & (uop_valid_o + 1'b1)) == '0)
+  `TK_ASSERT(legacy_count_bound_a, legacy_count_q <= legacy_count_t'(FTQ_ENTRIES))
+  `TK_ASSERT(
+      legacy_done_counted_a,
+      legacy_count_t'(build_done_valid[0]) + legacy_count_t'(build_done_valid[1]) <= legacy_count_q + legacy_count_t'(legacy_send))
+  `TK_ASSERT(gated_legacy_empty_a, gated |-> legacy_idle && !(|slot_valid) && !(|dec_valid))
+  `TK_ASSERT(gated_no_fetch_a, gated |-> !fetch_valid)
   `TK_ASSERT_KNOWN(uop_valid_known_a, uop_valid_o)
   `TK_ASSERT_KNOWN(pred_ready_known_a, pred_ready_o)
 

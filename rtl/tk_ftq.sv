@@ -48,8 +48,9 @@ module tk_ftq
     output seq_t         next_seq_o,
 
     // DELIVERY
-    input logic     deliver_valid_i,
-    input deliver_t deliver_i,
+    input  logic     deliver_valid_i,
+    input  deliver_t deliver_i,
+    output logic     pending_o,        // a block with no micro-op taken yet, for the watchdog
 
     // SNOOP CHECK
     input  logic     snoop_check_valid_i,
@@ -642,6 +643,14 @@ module tk_ftq
       resync_valid_q <= resync_valid_d;
     end
   end
+
+  // PENDING BLOCKS
+  // The head is the block of the last micro-op taken, so every younger
+  // retained block has had nothing taken. Before the first micro-op taken
+  // since a flush, every retained block counts. The head's own remaining
+  // micro-ops are not counted, because the head stays retained after its
+  // last one is taken until a younger block delivers.
+  assign pending_o = delivered_q ? occupancy > seq_t'(1) : occupancy != '0;
 
   assign snoop_check_hit_o = snoop_hit_q;
   assign resync_valid_o = resync_valid_q;

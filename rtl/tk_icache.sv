@@ -15,6 +15,7 @@ module tk_icache
     input  logic   fetch_valid_i,
     output logic   fetch_ready_o,
     input  fetch_t fetch_i,
+    input  logic   wake_first_i,   // this fetch is the first after a wake and goes ahead of a snoop
     input  logic   data_clk_en_i,  // clock enable of the data RAMs
 
     // WINDOWS TO THE ALIGNER
@@ -57,7 +58,11 @@ module tk_icache
     output logic     ic_data_read_o,
     output logic     parity_error_o,
     output logic     snoop_hit_o,
-    output errinfo_t errinfo_o
+    output errinfo_t errinfo_o,
+
+    // PATH CONTROLLER
+    output logic miss_open_o,  // a miss is held or owed beats, a poisoned one included
+    output logic fill_write_o  // a fill writes the data RAMs this cycle
 );
 
   localparam int unsigned DATA_ROW_W = IC_SET_W + 1;
@@ -119,6 +124,8 @@ module tk_icache
 
   logic snoop_request;
   logic snoop_urgent;
+  logic snoop_yield;  // an urgent snoop waits one cycle for the first fetch after a wake
+  logic snoop_first;
   logic snoop_grant;
   pa_line_t snoop_line;
   logic snoop_evict_valid;
@@ -147,6 +154,9 @@ module tk_icache
   // SLOT ARBITRATION
   // Fill writes come first, then a snoop that has waited its limit, then
   // fetches. A younger snoop takes a slot with no fetch and no tag write.
+  // The first fetch after a wake goes ahead of an urgent snoop, so that the
+  // wake bound holds. No fill is open then, because the path sleeps only
+  // with no miss open, and the snoop takes the next slot.
   logic fetch_slot;
   logic fetch_accept;
   logic new_go;
@@ -159,7 +169,9 @@ module tk_icache
   logic [IC_WAY_W-1:0] i1_way;
   logic [IC_SET_W-1:0] i1_set;
 
-  assign fetch_slot = !fill_write && !snoop_urgent;
+  assign snoop_yield = snoop_urgent && wake_first_i && fetch_valid_i;
+  assign snoop_first = snoop_urgent && !snoop_yield;
+  assign fetch_slot = !fill_write && !snoop_first;
   assign fetch_ready_o = rst_ni && (drop_q || (credits_q != '0 && !replay_valid_q &&
       !held_valid_q && !miss_stall && fetch_slot));
   assign fetch_accept = fetch_valid_i && fetch_ready_o;
@@ -183,10 +195,10 @@ module tk_icache
   assign i1_pass = i1_fetch.fault != FAULT_NONE;
   assign i1_read = i1_go && !i1_pass;
 
-  assign fill_grant = fill_write && !(fill_write_tag && snoop_urgent);
+  assign fill_grant = fill_write && !(fill_write_tag && snoop_first);
   assign install = fill_grant && fill_write_tag;
   assign snoop_grant = snoop_request &&
-      (snoop_urgent || (!i1_go && !(fill_write && fill_write_tag)));
+      (snoop_first || (!i1_go && !(fill_write && fill_write_tag)));
 
   // ARRAY PORTS
   logic [IC_SET_W-1:0] miss_set;
@@ -223,6 +235,8 @@ module tk_icache
   end
 
   assign ic_data_read_o = i1_read;
+  assign miss_open_o = miss_busy;
+  assign fill_write_o = fill_write;
 
   tk_icache_arrays u_arrays (
       .clk_i           (clk_i),
@@ -674,6 +688,8 @@ module tk_icache
   `TK_ASSERT(replay_not_redone, !(i1_go && replay_ready && i2_redo))
   `TK_ASSERT(one_good_way, $onehot0(good_ways) || !i2_lookup)
   `TK_ASSERT(slot_shared_safely, !(i1_go && (fill_grant || snoop_grant)))
+  `TK_ASSERT(first_fetch_no_fill, wake_first_i && fetch_valid_i |-> !fill_write)
+  `TK_ASSERT(fill_needs_miss, fill_write |-> miss_busy)
   `TK_ASSERT(miss_request_when_busy, l2_req_valid_o |-> miss_busy)
   `TK_ASSERT(fetch_held, fetch_stalled |=> (fetch_valid_i || flush_i))
   `TK_ASSERT(fetch_stable, fetch_stalled |=> ($stable(fetch_i) || flush_i))
@@ -683,6 +699,7 @@ module tk_icache
   `TK_ASSERT_KNOWN(window_known, window_valid_o ? window_o : '0)
   `TK_ASSERT_KNOWN(evict_known, evict_valid_o ? {evict_set_o, evict_ways_o} : '0)
   `TK_ASSERT_KNOWN(ready_known, {fetch_ready_o, l2_snoop_ready_o, fencei_ready_o})
+  `TK_COVER(first_fetch_beats_snoop, snoop_yield && i1_go)
 `endif
 
 endmodule

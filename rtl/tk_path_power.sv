@@ -25,6 +25,7 @@ module tk_path_power
     output logic ic_data_en_o,  // clock enable of the icache data RAMs
     output logic legacy_en_o,   // clock enable of the aligner and decoder
     output logic i1_allow_o,    // the legacy issue queue may start I1 this cycle
+    output logic wake_first_o,  // first cycle I1 is allowed again, ahead of a snoop
     output logic gated_o,       // the legacy path is gated this cycle (STATUS and CNT_GATED_CYCLES)
 
     // WATCHDOG
@@ -156,12 +157,30 @@ module tk_path_power
     end
   end
 
-  // A fill write is the one combinational term. It comes from the fill
-  // beat register, early in the cycle, and a fill must never meet a gated RAM.
+  // A fill write comes from the fill beat register, early in the cycle, and a
+  // fill must never meet a gated RAM.
   assign ic_data_en_o = data_en_q || fill_write_i;
-  assign legacy_en_o  = legacy_en_q;
+
+  // A flush clocks the aligner and decoder even while asleep. They hold no
+  // block then, but a flush also clears state that outlives a block (the
+  // aligner's carry and its drop after a fault), and a missed flush edge
+  // would leave it stale for the next block.
+  assign legacy_en_o  = legacy_en_q || flush_i;
   assign i1_allow_o   = i1_allow_q;
   assign gated_o      = !legacy_en_q;
+
+  // FIRST I1 AFTER A WAKE
+  logic allow_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allow_last_q <= 1'b1;
+    end else begin
+      allow_last_q <= i1_allow_q;
+    end
+  end
+
+  assign wake_first_o = i1_allow_q && !allow_last_q;
 
   // WATCHDOG
   // A LIMIT of 0 turns the watchdog off. A FORCE of 0 makes a trip resync
@@ -224,7 +243,7 @@ module tk_path_power
 `ifndef SYNTHESIS
   // Wake bound
   `TK_ASSERT(wake_bound_a, legacy_send_i |-> ##[1:WAKE_BOUND] i1_allow_o)
-  `TK_ASSERT(allow_needs_clock_a, i1_allow_o |-> legacy_en_o)
+  `TK_ASSERT(allow_needs_clock_a, i1_allow_o |-> legacy_en_q && data_en_q)
   `TK_ASSERT(awake_allows_a, (state_q == POWER_AWAKE) |-> i1_allow_o)
   `TK_ASSERT(waking_bound_a, (state_q == POWER_WAKING) |-> wake_left_q < wake_t'(WAKE_BOUND - 1))
 
@@ -238,8 +257,10 @@ module tk_path_power
   `TK_ASSERT(fill_write_enabled_a, fill_write_i |-> ic_data_en_o)
 
   // Enables from flops
-  `TK_ASSERT(data_enable_only_fill_a, (ic_data_en_o != legacy_en_o) |-> fill_write_i)
-  `TK_ASSERT(enable_edge_only_a, $changed(legacy_en_o) |-> $past(sleep || wake))
+  `TK_ASSERT(data_enable_only_fill_a, (ic_data_en_o != legacy_en_q) |-> fill_write_i)
+  `TK_ASSERT(enable_edge_only_a, $changed(legacy_en_q) |-> $past(sleep || wake))
+  `TK_ASSERT(flush_clocks_legacy_a, flush_i |-> legacy_en_o)
+  `TK_ASSERT(first_allow_after_wake_a, wake_first_o |-> $past(state_q != POWER_AWAKE))
   `TK_ASSERT(gated_matches_state_a, gated_o == (state_q == POWER_ASLEEP))
 
   // Watchdog request and trips
@@ -250,7 +271,7 @@ module tk_path_power
   `TK_ASSERT(no_trip_when_off_a, (wdog_limit_i == '0) |-> !wdog_trip_o)
   `TK_ASSERT(forced_matches_count_a, forced_o == (force_left_q != '0))
 
-  `TK_ASSERT_KNOWN(enables_known_a, {ic_data_en_o, legacy_en_o, i1_allow_o, gated_o})
+  `TK_ASSERT_KNOWN(enables_known_a, {ic_data_en_o, legacy_en_o, i1_allow_o, wake_first_o, gated_o})
   `TK_ASSERT_KNOWN(watchdog_known_a, {wdog_resync_o, forced_o, wdog_trip_o})
 
   `TK_COVER(wake_from_saturated_c, gated_o && legacy_send_i && streak_q == STREAK_MAX)
