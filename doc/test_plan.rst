@@ -284,6 +284,67 @@ other than ``fuse`` and ``pages`` are in ``uoc.S``.
 Rename is held from the snoop request to its ack in the snoop tests with new
 bytes, so that every micro-op taken after the ack must carry the new bytes.
 
+Gating, wake and watchdog
+-------------------------
+
+These tests run the program ``power.S``. Its hot block branches back to
+itself a scheduled number of times and then falls through to an exit block
+in the next line. The exit holds an armed address on the second halfword of
+an instruction, so it is legacy-only and every exit is a micro-op cache miss
+at U1. The top level has simulation-only monitor outputs (``mon_*_o``, left
+out under ``SYNTHESIS``) that show the blocks U1 sends to each path, the
+blocks the instruction cache takes into I1, and the gated, forced and trip
+state. The harness keeps the idle timer from them as the specification
+defines it and times every miss from its U1 cycle to its I1 cycle. The wake
+bound is 4 cycles for every miss, and 1 + WAKE_CYCLES for a miss that wakes
+a gated path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``power_miss_bound``
+     - for WAKE_CYCLES 0 to 3 in turn, hit runs of 1 to 600 iterations, each
+       ended by the exit, with unrelated snoops now and then; every miss is
+       timed and classed as not gated, gated below saturation or saturated,
+       and each class must occur for each WAKE_CYCLES
+   * - ``power_long_streak``
+     - hit runs of 1,500 to 4,000 iterations, far beyond the idle timer's
+       range, with SLEEP_AFTER 255 and then 16 and WAKE_CYCLES 3; at least
+       four wakes must come with the timer saturated
+   * - ``power_fill_sleep``
+     - R7: the exit's line is snooped out and a planted misprediction sends a
+       wrong-path block into it with an L2 latency of 140. Rename redirects
+       before the fill returns, so the legacy path is empty while the hot
+       loop hits past SLEEP_AFTER 4. The path must never be gated with a fill
+       open, and the next exit must read the installed line without a new L2
+       request. Twelve rounds
+   * - ``power_watchdog``
+     - LIMIT 24 and FORCE 6 against an L2 latency of 200, with the exit's
+       line snooped out before each exit, so trips come during a fill and
+       while hit blocks wait behind the missing exit. CNT_WDOG_TRIPS must
+       equal the trips seen, no block may hit while forced, forced legacy
+       mode must last exactly FORCE legacy blocks after the trip's resync,
+       and a hit must follow it
+   * - ``power_gating_stream``
+     - the loop kernel of ``power.S`` run twice from reset with the same
+       trace and seed, with GATE_EN set and clear: the correct-path streams
+       must be equal, CNT_GATED_CYCLES above 0 in the first run and 0 in the
+       second
+   * - ``power_registers``
+     - POWER and WDOG read at their defaults, written with reserved bits set
+       and read back, a write to STATUS refused; then every 17th cycle a
+       STATUS read while the loop runs with exits that trip the watchdog.
+       Its gated and forced bits must equal the monitor's in the cycle the
+       read was taken, and each of the three fields must be seen set
+
+Every run also checks the watchdog from the ports. A trip needs LIMIT
+cycles in which rename is ready and takes nothing, so the harness counts
+such cycles and CNT_WDOG_TRIPS must not exceed the trips they allow. With
+the cache off the idle timer never counts, so CNT_GATED_CYCLES and the
+gated bit of STATUS must read 0 unless SLEEP_AFTER is 0.
+
 Protocol model cases
 --------------------
 
@@ -327,17 +388,17 @@ micro-op cache and the path controller:
    * - a parity invalidation while the block is at D2
      - ``uoc_evict_parity`` and the ``-snoop-uoc`` kernels, by random timing
        only
+   * - a fill outstanding when the idle timer reaches SLEEP_AFTER
+     - ``power_fill_sleep``
    * - the tag written before its data, a victim read by a lookup in
-     flight, a fill outstanding when the idle timer reaches SLEEP_AFTER
+     flight
      - no directed test; only the random runs
 
 Cases not covered yet
 ---------------------
 
 - First lines of a set spread over both banks, with a loop of 160 windows.
-- A wake after a run of hits longer than the idle timer's range, and the
-  miss-to-I1 bound for every WAKE_CYCLES.
-- The watchdog, FORCE_LEGACY, GATE_EN and FILTER_EN settings.
+- The FORCE_LEGACY and FILTER_EN settings.
 
 Known weaknesses
 ----------------

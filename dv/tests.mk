@@ -124,6 +124,7 @@ DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_bound
 	uoc_tail_miss:uoc uoc_alternate:uoc uoc_ten_uops:uoc uoc_hundred_windows:uoc \
 	uoc_snoop_cached:uoc uoc_evict_parity:uoc
 
+DIRECTED_TESTS += power_miss_bound:power power_long_streak:power power_fill_sleep:power power_watchdog:power power_gating_stream:power power_registers:power
 directed_name = $(word 1,$(subst :, ,$(1)))
 directed_program = $(HARNESS_CASES)/$(word 2,$(subst :, ,$(1))).elf
 $(foreach test,$(DIRECTED_TESTS),$(eval $(call harness_run,test-$(call directed_name,$(test)),\

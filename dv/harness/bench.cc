@@ -235,6 +235,9 @@ void Bench::reset(unsigned count, const std::function<void()>& before_release) {
   ic_read_last_cycle_ = ~uint64_t(0);
   run_open_ = false;
   steady_cycles_ = steady_uops_ = steady_runs_ = 0;
+  wdog_limit_ = 1024;
+  wdog_stall_ = wdog_bound_ = 0;
+  sleep_after_ = 16;
   note("reset");
 
   for (unsigned i = 0; i < count; i++) cycle();
@@ -255,6 +258,7 @@ void Bench::cycle() {
   if (shadow_) compare_shadow();
   sample();
   check_outputs();
+  if (on_sample) on_sample();
   top_->clk_i = 1;
   top_->eval();
   if (shadow_) {
@@ -532,6 +536,15 @@ void Bench::update() {
     last_take_cycle_ = cycle_;
   }
 
+  // Every watchdog trip needs LIMIT cycles in which rename is ready and
+  // takes nothing, so these cycles bound CNT_WDOG_TRIPS.
+  if (in_.uop_ready && !redirect && out_.uop_valid)
+    wdog_stall_ = 0;
+  else if (in_.uop_ready && wdog_limit_ && ++wdog_stall_ >= wdog_limit_) {
+    wdog_bound_++;
+    wdog_stall_ = 0;
+  }
+
   // A hit run is a stretch of cycles from one cycle that takes micro-ops of
   // the cache to another, with no legacy micro-op, redirect or resync.
   bool legacy_taken = uops_taken_[0] != taken_before[0];
@@ -700,6 +713,8 @@ void Bench::regs_update() {
     reg_accept_cycle_ = cycle_;
     reg_request_cycle_ = 0;
     reg_saw_resync_ = false;
+    if (head.write && head.address == reg::kWdog) wdog_limit_ = head.data & 0xffff;
+    if (head.write && head.address == reg::kPower) sleep_after_ = head.data & 0xff;
     bool bkpt = head.write && head.address >= reg::kBkpt0 && head.address <= reg::kBkpt0 + 24 &&
                 !(head.address & 7);
     if (bkpt)

@@ -171,6 +171,7 @@ class Bench {
   Model model;
   std::function<Translation(const Context&, uint64_t vpn)> translate;
   std::function<void()> on_cycle;
+  std::function<void()> on_sample;  // after the inputs are driven, before the clock edge
   std::function<void(Block&)> on_block;
   std::function<void(const Block&)> on_taken;  // after the model has read the block
   std::function<void(const ModelUop&, const Block&, bool correct)> on_uop;
@@ -425,6 +426,12 @@ class Bench {
 
   // parity
   uint64_t flips_ = 0;
+
+  // watchdog and gating settings, and the most trips the ports allow
+  uint64_t wdog_limit_ = 1024;
+  uint64_t wdog_stall_ = 0;
+  uint64_t wdog_bound_ = 0;
+  uint64_t sleep_after_ = 16;
 
   // micro-op cache measurement
   uint64_t uoc_blocks_ = 0;            // blocks whose micro-ops came from the cache

@@ -1,4 +1,5 @@
 #include "directed.h"
+#include "power.h"
 
 #include <algorithm>
 #include <cinttypes>
@@ -2018,6 +2019,12 @@ const Test kTests[] = {
     {"uoc_hundred_windows", uoc_hundred_windows},
     {"uoc_snoop_cached", uoc_snoop_cached},
     {"uoc_evict_parity", uoc_evict_parity},
+    {"power_miss_bound", power_miss_bound},
+    {"power_long_streak", power_long_streak},
+    {"power_fill_sleep", power_fill_sleep},
+    {"power_watchdog", power_watchdog},
+    {"power_gating_stream", power_gating_stream},
+    {"power_registers", power_registers},
 };
 
 }  // namespace

@@ -290,7 +290,8 @@ void Bench::check_final_registers() {
   within("CNT_INSTS", value(reg::kInsts), insts_taken_, insts_taken_);
   within("CNT_RESYNCS", value(reg::kResyncs), resyncs_ - resyncs_with_redirect_, resyncs_);
   within("CNT_SNOOP_HITS", value(reg::kSnoopHits), snoop_hits_min_, snoop_hits_max_);
-  within("CNT_WDOG_TRIPS", value(reg::kWdogTrips), 0, 0);
+  within("CNT_WDOG_TRIPS", value(reg::kWdogTrips), 0, wdog_bound_);
+  if (value(reg::kWdogTrips) == 0) within("STATUS forced", (value(reg::kStatus) >> 2) & 1, 0, 0);
   uint64_t since_reset = final_registers_[0xfff] - reset_release_;
   within("CNT_CYCLES", value(reg::kCycles), since_reset > 2 ? since_reset - 2 : 0, since_reset + 2);
   if (flips_ == 0) {
@@ -304,8 +305,11 @@ void Bench::check_final_registers() {
     within("CNT_UOC_HITS", value(reg::kUocHits), 0, 0);
     within("CNT_UOC_BUILDS", value(reg::kUocBuilds), 0, 0);
     within("CNT_UOC_ABORTS", value(reg::kUocAborts), 0, 0);
-    within("CNT_GATED_CYCLES", value(reg::kGatedCycles), 0, 0);
-    within("STATUS", value(reg::kStatus), 0, 0);
+    // The idle timer counts only cache hits, so the path gates only with
+    // SLEEP_AFTER 0.
+    if (sleep_after_ != 0) within("CNT_GATED_CYCLES", value(reg::kGatedCycles), 0, 0);
+    within("STATUS stream mode", value(reg::kStatus) & 1, 0, 0);
+    if (sleep_after_ != 0) within("STATUS gated", (value(reg::kStatus) >> 1) & 1, 0, 0);
   }
   if (value(reg::kIcDataReads) == 0 && blocks_taken_ > 0)
     errors += std::string(errors.empty() ? "" : "; ") + "CNT_IC_DATA_READS reads 0";

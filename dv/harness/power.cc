@@ -1,0 +1,699 @@
+#include "power.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <vector>
+
+namespace harness {
+
+namespace {
+
+using Symbols = std::map<std::string, uint64_t>;
+
+// REGISTER FIELDS
+constexpr uint64_t kCtrlDefault = 0x7;
+constexpr uint64_t kCtrlGateOff = 0x5;
+constexpr unsigned kStreakMax = 255;
+constexpr uint64_t kWakeBound = 4;
+
+uint64_t power_value(unsigned sleep_after, unsigned wake_cycles) {
+  return uint64_t(sleep_after & 0xff) | (uint64_t(wake_cycles & 3) << 8);
+}
+
+uint64_t wdog_value(unsigned limit, unsigned force) {
+  return uint64_t(limit & 0xffff) | (uint64_t(force & 0xffff) << 16);
+}
+
+Symbols symbols_of(Bench& bench) {
+  Symbols symbols;
+  std::string error;
+  if (!elf_symbols(bench.options.elf, symbols, error)) bench.fail(error);
+  return symbols;
+}
+
+uint64_t symbol_of(Bench& bench, const Symbols& symbols, const char* name) {
+  auto found = symbols.find(name);
+  if (found == symbols.end()) bench.fail("program " + bench.options.elf + " has no symbol " + name);
+  return found->second;
+}
+
+void need_uoc(Bench& bench) {
+  if (!bench.options.uoc) bench.fail("this test needs the micro-op cache on (--uoc on)");
+}
+
+// The hot block branches back to itself runs[i] times, then falls through
+// to the exit once, for every i in turn.
+BranchChoice hot_runs(const std::vector<unsigned>& runs) {
+  auto state = std::make_shared<std::pair<size_t, unsigned>>(0, 0);
+  return [state, runs](uint64_t, uint64_t) {
+    unsigned want = runs[state->first % runs.size()];
+    if (state->second < want) {
+      state->second++;
+      return true;
+    }
+    state->first++;
+    state->second = 0;
+    return false;
+  };
+}
+
+Trace hot_trace(Bench& bench, const Symbols& symbols, const std::vector<unsigned>& runs, size_t count) {
+  Trace trace;
+  walk(trace, bench.program, symbol_of(bench, symbols, "pw_hot"), count, hot_runs(runs));
+  return trace;
+}
+
+size_t runs_length(const std::vector<unsigned>& runs, size_t rounds) {
+  size_t total = 0;
+  for (unsigned run : runs) total += 8 * (size_t(run) + 1) + 4;
+  return total * rounds;
+}
+
+// The exit block holds an armed address that matches no instruction, so it
+// is legacy-only and each exit from the hot loop misses at U1.
+void arm_exit(Bench& bench, const Symbols& symbols) {
+  uint64_t armed = symbol_of(bench, symbols, "pw_exit_armed") + 2;
+  bench.write_register(reg::kBkpt0, armed | reg::kBkptEnable);
+}
+
+// PATH CONTROLLER MONITOR
+// Reads the simulation-only monitor ports of the top level before each
+// clock edge. It keeps the idle timer as the specification defines it, and
+// times every block from the cycle U1 sends it to the legacy path to the
+// cycle the instruction cache takes it into I1.
+struct Send {
+  uint64_t cycle = 0;
+  bool from_stream = false;
+  bool gated = false;
+  unsigned streak = 0;
+  int wake = -1;
+  int sleep_after = -1;
+};
+
+struct Measure {
+  uint64_t count = 0;
+  uint64_t worst = 0;
+  void add(uint64_t latency) {
+    count++;
+    worst = std::max(worst, latency);
+  }
+};
+
+class Monitor {
+ public:
+  explicit Monitor(Bench& bench) : bench_(bench) {}
+
+  int wake = 1;           // WAKE_CYCLES in force, -1 while a write is under way
+  int sleep_after = 16;   // SLEEP_AFTER in force, -1 while a write is under way
+  unsigned streak = 0;
+  bool gated = false;
+  bool forced = false;
+  bool trip = false;
+  bool send = false;
+  bool send_from_stream = false;
+  bool hit = false;
+  bool flush = false;
+  uint64_t trips = 0;
+  uint64_t gated_cycles = 0;
+  uint64_t bound_misses = 0;  // sends from the stream above the 4-cycle bound
+  uint64_t wake_misses = 0;   // gated sends above 1 + WAKE_CYCLES
+  std::string first_miss;
+  Measure all;
+  std::map<std::pair<int, int>, Measure> by_wake;  // WAKE_CYCLES and streak class
+  std::function<void(const Send&, uint64_t)> on_fetch;
+
+  void sample() {
+    Vtk_frontend& d = bench_.dut();
+    if (!d.rst_ni) return;
+    uint64_t now = bench_.now();
+    flush = d.redirect_valid_i || d.resync_valid_o;
+    gated = d.mon_gated_o;
+    forced = d.mon_forced_o;
+    trip = d.mon_wdog_trip_o;
+    send = d.mon_legacy_send_o;
+    send_from_stream = d.mon_legacy_switch_o;
+    hit = d.mon_stream_hit_o;
+    if (gated) gated_cycles++;
+    if (trip) trips++;
+
+    if (d.mon_fetch_o) {
+      auto found = pending_.find(unsigned(d.mon_fetch_seq_o));
+      if (found != pending_.end()) {
+        const Send& sent = found->second;
+        uint64_t latency = now - sent.cycle;
+        if (sent.from_stream) record(sent, latency, unsigned(d.mon_fetch_seq_o));
+        if (on_fetch) on_fetch(sent, latency);
+        pending_.erase(found);
+      }
+    }
+
+    if (send) {
+      Send sent;
+      sent.cycle = now;
+      sent.from_stream = send_from_stream;
+      sent.gated = gated;
+      sent.streak = streak;
+      sent.wake = wake;
+      sent.sleep_after = sleep_after;
+      pending_[unsigned(d.mon_legacy_seq_o)] = sent;
+    }
+
+    // Idle timer as specified: stream hits count, a legacy send or a flush
+    // restarts it, and it saturates.
+    if (send || flush)
+      streak = 0;
+    else if (hit && streak < kStreakMax)
+      streak++;
+    if (flush) pending_.clear();
+  }
+
+  // Streak classes: 0 no gating, 1 gated below saturation, 2 saturated.
+  static int streak_class(const Send& sent) {
+    if (!sent.gated) return 0;
+    return sent.streak >= kStreakMax ? 2 : 1;
+  }
+
+  void print(const char* name) const {
+    static const char* kClass[] = {"not gated", "gated", "saturated"};
+    for (int wake_cycles = 0; wake_cycles < 4; wake_cycles++) {
+      uint64_t worst = 0, count = 0;
+      std::string parts;
+      for (int kind = 0; kind < 3; kind++) {
+        auto found = by_wake.find({wake_cycles, kind});
+        if (found == by_wake.end()) continue;
+        worst = std::max(worst, found->second.worst);
+        count += found->second.count;
+        parts += std::string(parts.empty() ? "" : ", ") + kClass[kind] + " " +
+                 std::to_string(found->second.worst) + " (" + std::to_string(found->second.count) + ")";
+      }
+      if (count)
+        std::printf("WAKE %s WAKE_CYCLES %d: worst U1 to I1 %" PRIu64 " cycles over %" PRIu64 " misses (%s), bound 4\n",
+                    name, wake_cycles, worst, count, parts.c_str());
+    }
+  }
+
+ private:
+  void record(const Send& sent, uint64_t latency, unsigned seq) {
+    all.add(latency);
+    if (sent.wake >= 0) by_wake[{sent.wake, streak_class(sent)}].add(latency);
+    bool over = latency > kWakeBound;
+    bool over_wake = sent.gated && sent.wake >= 0 && latency > uint64_t(1 + sent.wake);
+    if (over) bound_misses++;
+    if (over_wake) wake_misses++;
+    if ((over || over_wake) && first_miss.empty())
+      first_miss = "block " + std::to_string(seq) + " sent at cycle " + std::to_string(sent.cycle) + " reached I1 after " +
+                   std::to_string(latency) + " cycles (" + (sent.gated ? "gated" : "not gated") + ", streak " +
+                   std::to_string(sent.streak) + ", WAKE_CYCLES " + std::to_string(sent.wake) + ")";
+  }
+
+  Bench& bench_;
+  std::map<unsigned, Send> pending_;
+};
+
+// Writes POWER and tells the monitor once the new value is in force.
+void set_power(Bench& bench, Monitor& monitor, unsigned sleep_after, unsigned wake_cycles) {
+  monitor.wake = -1;
+  monitor.sleep_after = -1;
+  bench.write_register(reg::kPower, power_value(sleep_after, wake_cycles),
+                       [&monitor, sleep_after, wake_cycles](uint64_t, bool) {
+                         monitor.wake = int(wake_cycles);
+                         monitor.sleep_after = int(sleep_after);
+                       });
+}
+
+void check_bound(Bench& bench, const Monitor& monitor, const char* name) {
+  monitor.print(name);
+  if (monitor.all.count == 0) bench.fail("no block was sent to the legacy path from stream mode");
+  if (monitor.bound_misses)
+    bench.fail(std::to_string(monitor.bound_misses) + " micro-op cache misses reached I1 more than 4 cycles after U1, worst " +
+               std::to_string(monitor.all.worst) + "; first: " + monitor.first_miss);
+  if (monitor.wake_misses)
+    bench.fail(std::to_string(monitor.wake_misses) + " gated misses reached I1 later than 1 + WAKE_CYCLES; first: " +
+               monitor.first_miss);
+}
+
+// Sends an unrelated snoop now and then, so that some wakes meet a snoop
+// waiting for its tag read.
+void unrelated_snoops(Bench& bench, unsigned every) {
+  uint64_t line = (uint64_t(0x7f0000) >> 6) + bench.random.range(0, 255);
+  if (bench.snoop_busy() || bench.finished() || bench.random.range(0, every - 1) != 0) return;
+  bench.send_snoop(line);
+}
+
+}  // namespace
+
+// MISS BOUND
+// For every WAKE_CYCLES, hit runs from one block to beyond the idle timer's
+// range, each ended by a legacy-only block. Every block U1 sends to the
+// legacy path from stream mode must reach I1 within 4 cycles, and within
+// 1 + WAKE_CYCLES when it wakes a gated path.
+void power_miss_bound(Bench& bench) {
+  need_uoc(bench);
+  const std::vector<unsigned> runs = {1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19,
+                                      20, 22, 24, 28, 32, 36, 40, 48, 56, 64, 96, 128, 600};
+  const size_t phase = runs_length(runs, 1);
+  Symbols symbols = symbols_of(bench);
+  bench.use_trace(hot_trace(bench, symbols, runs, 4 * phase + 2000));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0;
+  bench.offer_rate = 1;
+  bench.itlb_ready = 1;
+  bench.l2_ready = 1;
+  arm_exit(bench, symbols);
+
+  Monitor monitor(bench);
+  auto next_phase = std::make_shared<int>(0);
+  bench.on_sample = [&monitor] { monitor.sample(); };
+  bench.on_cycle = [&bench, &monitor, next_phase, phase] {
+    unrelated_snoops(bench, 40);
+    if (*next_phase < 4 && bench.commit() >= size_t(*next_phase) * phase && bench.commit() > 0) {
+      set_power(bench, monitor, 16, unsigned(*next_phase));
+      (*next_phase)++;
+    }
+  };
+  bench.execute("power_miss_bound");
+  check_bound(bench, monitor, "power_miss_bound");
+  for (int wake_cycles = 0; wake_cycles < 4; wake_cycles++)
+    for (int kind = 0; kind < 3; kind++)
+      if (!monitor.by_wake.count({wake_cycles, kind}))
+        bench.fail("no miss measured with WAKE_CYCLES " + std::to_string(wake_cycles) + " in streak class " +
+                   std::to_string(kind));
+}
+
+// A wake after runs of back-to-back hits far longer than the idle timer's
+// range, once with SLEEP_AFTER at the saturation value and once below it.
+void power_long_streak(Bench& bench) {
+  need_uoc(bench);
+  const std::vector<unsigned> runs = {1500, 3000, 2200, 4000};
+  Symbols symbols = symbols_of(bench);
+  bench.use_trace(hot_trace(bench, symbols, runs, runs_length(runs, 2) + 2000));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0.1;
+  arm_exit(bench, symbols);
+
+  Monitor monitor(bench);
+  const size_t half = runs_length(runs, 1);
+  auto switched = std::make_shared<bool>(false);
+  uint64_t saturated_wakes = 0;
+  monitor.on_fetch = [&saturated_wakes](const Send& sent, uint64_t) {
+    if (sent.from_stream && sent.gated && sent.streak == kStreakMax) saturated_wakes++;
+  };
+  set_power(bench, monitor, kStreakMax, 3);
+  bench.on_sample = [&monitor] { monitor.sample(); };
+  bench.on_cycle = [&bench, &monitor, switched, half] {
+    if (!*switched && bench.commit() >= half) {
+      *switched = true;
+      set_power(bench, monitor, 16, 3);
+    }
+  };
+  bench.execute("power_long_streak");
+  check_bound(bench, monitor, "power_long_streak");
+  std::printf("power_long_streak: %" PRIu64 " wakes with the idle timer saturated, %" PRIu64 " gated cycles\n",
+              saturated_wakes, monitor.gated_cycles);
+  if (saturated_wakes < 4) bench.fail("only " + std::to_string(saturated_wakes) + " wakes with the idle timer saturated");
+}
+
+// R7: a fill that is still open when the idle timer reaches SLEEP_AFTER.
+// The exit's line is snooped out, and a planted misprediction sends a
+// wrong-path block into it. Rename redirects before the fill returns, so the
+// legacy path is empty and the hot loop hits while the fill is open. The
+// path must not gate then, the line must be installed whole, and the next
+// exit on the correct path must read it without asking L2 again.
+void power_fill_sleep(Bench& bench) {
+  need_uoc(bench);
+  const unsigned kRounds = 12;
+  const std::vector<unsigned> runs = {400, 300, 500};
+  Symbols symbols = symbols_of(bench);
+  uint64_t exit_pc = symbol_of(bench, symbols, "pw_exit");
+  uint64_t exit_line = bench.line_of(bench.trace.initial, exit_pc);
+  bench.use_trace(hot_trace(bench, symbols, runs, runs_length(runs, 12)));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0;
+  bench.options.l2_latency = 140;
+  arm_exit(bench, symbols);
+  bench.wrong_path_target = [exit_pc] { return exit_pc; };
+
+  Monitor monitor(bench);
+  set_power(bench, monitor, 4, 1);
+  enum class Step { kWarm, kSnoop, kWaitAck, kPlant, kWaitRequest, kWaitFill, kWaitExit };
+  struct State {
+    Step step = Step::kWarm;
+    unsigned round = 0;
+    uint64_t requests = 0;
+    uint64_t fill_done = 0;
+    uint64_t exit_after_fill = 0;
+    uint64_t open_at_sleep = 0;  // cycles with a fill open and the idle timer at SLEEP_AFTER
+    uint64_t rereads = 0;
+  };
+  auto state = std::make_shared<State>();
+  uint64_t last_exit = 0;
+  bench.on_uop = [&bench, &last_exit, exit_pc](const ModelUop& uop, const Block&, bool correct) {
+    if (correct && uop.pc == exit_pc) last_exit = bench.now();
+  };
+  bench.on_sample = [&bench, &monitor, state] {
+    monitor.sample();
+    bool open = false;
+    for (const Bench::FillView& fill : bench.l2_outstanding())
+      if (fill.beats < 2) open = true;
+    if (open && monitor.sleep_after >= 0 && monitor.streak >= unsigned(monitor.sleep_after)) state->open_at_sleep++;
+    if (open && monitor.gated) bench.fail("the legacy path is gated while a fill is open");
+  };
+  // The first block planted after the snoop leaves the correct path.
+  bench.on_block = [&bench, state](Block& block) {
+    if (state->step == Step::kPlant && block.correct && block.leaves) {
+      bench.options.mispredict = 0;
+      state->step = Step::kWaitRequest;
+    }
+  };
+  bench.on_cycle = [&bench, state, exit_line, &last_exit, kRounds] {
+    State& s = *state;
+    switch (s.step) {
+      case Step::kWarm:
+        if (bench.uops_from_cache() > 2000 && bench.now() > last_exit + 50) s.step = Step::kSnoop;
+        break;
+      case Step::kSnoop:
+        if (bench.snoop_busy() || bench.now() < last_exit + 50) break;
+        s.step = Step::kWaitAck;
+        bench.send_snoop(exit_line, {}, [state] { state->step = Step::kPlant; });
+        break;
+      case Step::kPlant:
+        s.requests = bench.l2_requests(exit_line);
+        bench.options.mispredict = 1;
+        break;
+      case Step::kWaitRequest:
+        if (bench.l2_requests(exit_line) > s.requests) s.step = Step::kWaitFill;
+        break;
+      case Step::kWaitFill:
+        if (bench.l2_outstanding().empty()) {
+          s.fill_done = bench.now();
+          s.requests = bench.l2_requests(exit_line);
+          s.step = Step::kWaitExit;
+        }
+        break;
+      case Step::kWaitExit:
+        if (last_exit > s.fill_done) {
+          if (bench.l2_requests(exit_line) != s.requests) s.rereads++;
+          s.round++;
+          s.step = s.round >= kRounds ? Step::kWarm : Step::kSnoop;
+          if (s.round >= kRounds) {
+            s.step = Step::kWaitAck;
+            bench.end_trace(2000);
+          }
+        }
+        break;
+      default:
+        break;
+    }
+  };
+  bench.execute("power_fill_sleep");
+  std::printf("power_fill_sleep: %u rounds, %" PRIu64 " cycles with a fill open and the idle timer at SLEEP_AFTER, %" PRIu64
+              " gated cycles, %" PRIu64 " exits that asked L2 again\n",
+              state->round, state->open_at_sleep, monitor.gated_cycles, state->rereads);
+  if (state->round < kRounds) bench.fail("only " + std::to_string(state->round) + " rounds");
+  if (state->open_at_sleep < kRounds) bench.fail("the idle timer reached SLEEP_AFTER with a fill open in too few cycles");
+  if (monitor.gated_cycles == 0) bench.fail("the path never gated");
+  if (state->rereads) bench.fail("the exit's line was asked for again after its fill, so the fill was not installed");
+}
+
+// Watchdog trips against a long L2 latency: the exit's line is snooped out
+// before each exit, so the exit misses and the hit blocks behind it wait for
+// its fill. A small LIMIT trips in the middle of the fill and of the switch.
+// Each trip must show in CNT_WDOG_TRIPS, force the next FORCE blocks after
+// its resync to the legacy path, and then give stream mode back.
+void power_watchdog(Bench& bench) {
+  need_uoc(bench);
+  const unsigned kLimit = 24, kForce = 6, kRounds = 10;
+  const std::vector<unsigned> runs = {200, 150, 260};
+  Symbols symbols = symbols_of(bench);
+  uint64_t exit_pc = symbol_of(bench, symbols, "pw_exit");
+  uint64_t exit_line = bench.line_of(bench.trace.initial, exit_pc);
+  bench.use_trace(hot_trace(bench, symbols, runs, runs_length(runs, 2 * kRounds)));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0;
+  bench.options.l2_latency = 200;
+  arm_exit(bench, symbols);
+
+  Monitor monitor(bench);
+  struct State {
+    bool armed = false;       // WDOG written
+    bool snooped = false;     // the exit's line is out for the next exit
+    uint64_t last_exit = 0;
+    uint64_t exits = 0;
+    uint64_t trips_in_fill = 0;
+    uint64_t trips_in_switch = 0;
+    bool switch_open = false;  // a send from the stream, then a hit, since the last flush
+    bool switch_sent = false;
+    bool counting = false;     // after a trip's resync, counting forced sends
+    bool waiting_resync = false;
+    unsigned forced_sends = 0;
+    uint64_t force_windows = 0;
+    uint64_t returns = 0;
+    bool expect_return = false;
+    uint64_t force_end = 0;
+    std::string error;
+  };
+  auto state = std::make_shared<State>();
+  bench.write_register(reg::kWdog, wdog_value(kLimit, kForce), [state](uint64_t, bool) { state->armed = true; });
+  bench.on_uop = [&bench, state, exit_pc](const ModelUop& uop, const Block&, bool correct) {
+    if (correct && uop.pc == exit_pc) {
+      state->last_exit = bench.now();
+      state->exits++;
+      state->snooped = false;
+    }
+  };
+  bench.on_sample = [&bench, &monitor, state, kForce] {
+    State& s = *state;
+    monitor.sample();
+    bool open = false;
+    for (const Bench::FillView& fill : bench.l2_outstanding())
+      if (fill.beats < 2) open = true;
+    if (monitor.trip) {
+      if (open) s.trips_in_fill++;
+      if (s.switch_open) s.trips_in_switch++;
+      s.waiting_resync = true;
+      s.counting = false;
+      s.expect_return = false;
+    }
+    if (monitor.flush) {
+      s.switch_sent = s.switch_open = false;
+      if (s.waiting_resync && bench.dut().resync_valid_o) {
+        s.waiting_resync = false;
+        s.counting = true;
+        s.forced_sends = 0;
+      }
+    }
+    if (monitor.send && monitor.send_from_stream) s.switch_sent = true;
+    if (monitor.hit && s.switch_sent) s.switch_open = true;
+    if (monitor.hit && monitor.forced && s.error.empty())
+      s.error = "a block went to the micro-op cache at cycle " + std::to_string(bench.now()) + " in forced legacy mode";
+    if (s.counting && monitor.forced && monitor.send) s.forced_sends++;
+    if (s.counting && !monitor.forced && !s.waiting_resync && s.forced_sends > 0) {
+      s.counting = false;
+      s.force_windows++;
+      if (s.forced_sends != kForce && s.error.empty())
+        s.error = "forced legacy mode ended after " + std::to_string(s.forced_sends) + " blocks, not " +
+                  std::to_string(kForce);
+      s.expect_return = true;
+      s.force_end = bench.now();
+    }
+    if (s.expect_return && monitor.hit) {
+      s.expect_return = false;
+      s.returns++;
+    }
+  };
+  bench.on_cycle = [&bench, state, exit_line, kRounds] {
+    State& s = *state;
+    if (!s.armed || s.snooped || bench.snoop_busy() || bench.now() < s.last_exit + 40) return;
+    if (s.exits >= 2 * kRounds) return;
+    s.snooped = true;
+    bench.send_snoop(exit_line);
+  };
+  bench.execute("power_watchdog");
+  uint64_t counted = bench.final_register(reg::kWdogTrips);
+  std::printf("power_watchdog: %" PRIu64 " trips (CNT_WDOG_TRIPS %" PRIu64 "), %" PRIu64 " during a fill, %" PRIu64
+              " during a switch, %" PRIu64 " forced windows of %u blocks, stream mode back after %" PRIu64 "\n",
+              monitor.trips, counted, state->trips_in_fill, state->trips_in_switch, state->force_windows, kForce,
+              state->returns);
+  if (!state->error.empty()) bench.fail(state->error);
+  if (monitor.trips == 0) bench.fail("the watchdog never tripped");
+  if (counted != monitor.trips)
+    bench.fail("CNT_WDOG_TRIPS reads " + std::to_string(counted) + ", the monitor saw " + std::to_string(monitor.trips) +
+               " trips");
+  if (state->trips_in_fill == 0) bench.fail("no trip during a fill");
+  if (state->trips_in_switch == 0) bench.fail("no trip during a switch");
+  if (state->force_windows == 0 || state->returns == 0) bench.fail("stream mode never came back after a forced window");
+}
+
+// The same trace with gating on and off, in two runs from reset. The
+// correct-path streams must be equal, and only the first run may gate.
+void power_gating_stream(Bench& bench) {
+  need_uoc(bench);
+  Symbols symbols = symbols_of(bench);
+  uint64_t kernel = symbol_of(bench, symbols, "pw_kernel");
+  auto run = [&](Bench& target, bool gate, std::vector<std::string>& stream, uint64_t& gated) {
+    Trace trace;
+    auto random = std::make_shared<Random>(bench.options.seed * 3301 + 11);
+    walk(trace, target.program, kernel, 60000, [random](uint64_t, uint64_t) { return random->chance(0.9); });
+    target.use_trace(trace);
+    target.options.mispredict = 0.01;
+    target.options.rename_stall = 0.1;
+    if (!gate) target.write_register(reg::kCtrl, kCtrlGateOff);
+    target.on_uop = [&stream](const ModelUop& uop, const Block&, bool correct) {
+      // The sequence number names the FTQ entry, which depends on timing.
+      if (correct) {
+        ModelUop bare = uop;
+        bare.seq = 0;
+        stream.push_back(bare.str());
+      }
+    };
+    target.execute(gate ? "power_gating_stream" : "power_gating_stream_off");
+    gated = target.final_register(reg::kGatedCycles);
+    std::printf("power_gating_stream: GATE_EN %d, %" PRIu64 " micro-ops from the cache and %" PRIu64
+                " from the legacy path, %" PRIu64 " hits in %" PRIu64 " lookups\n",
+                int(gate), target.final_register(reg::kUopsUoc), target.final_register(reg::kUopsLegacy),
+                target.final_register(reg::kUocHits), target.final_register(reg::kUocLookups));
+  };
+
+  std::vector<std::string> with_gating, without_gating;
+  uint64_t gated_on = 0, gated_off = 0;
+  run(bench, true, with_gating, gated_on);
+  {
+    Options options = bench.options;
+    Bench second(options, 0, nullptr);
+    second.load_elf_only(options.elf);
+    run(second, false, without_gating, gated_off);
+  }
+  Bench::instance = &bench;
+  std::printf("power_gating_stream: %zu micro-ops with gating (%" PRIu64 " gated cycles), %zu without (%" PRIu64
+              " gated cycles)\n",
+              with_gating.size(), gated_on, without_gating.size(), gated_off);
+  if (gated_on == 0) bench.fail("CNT_GATED_CYCLES reads 0 with GATE_EN set");
+  if (gated_off != 0) bench.fail("CNT_GATED_CYCLES reads " + std::to_string(gated_off) + " with GATE_EN clear");
+  size_t common = std::min(with_gating.size(), without_gating.size());
+  for (size_t i = 0; i < common; i++)
+    if (with_gating[i] != without_gating[i])
+      bench.fail("micro-op " + std::to_string(i) + " differs: " + with_gating[i] + " with gating, " + without_gating[i] +
+                 " without");
+  if (with_gating.size() != without_gating.size()) bench.fail("the two runs delivered different numbers of micro-ops");
+}
+
+// POWER, WDOG and STATUS through the register port. Reserved bits ignore
+// writes, STATUS refuses them, and every STATUS read agrees with the state of
+// the path controller in the cycle the read was taken.
+void power_registers(Bench& bench) {
+  need_uoc(bench);
+  const std::vector<unsigned> runs = {300, 40, 900, 12};
+  Symbols symbols = symbols_of(bench);
+  uint64_t exit_pc = symbol_of(bench, symbols, "pw_exit");
+  uint64_t exit_line = bench.line_of(bench.trace.initial, exit_pc);
+  bench.use_trace(hot_trace(bench, symbols, runs, runs_length(runs, 8)));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0;
+  bench.options.l2_latency = 120;
+  arm_exit(bench, symbols);
+
+  struct Access {
+    uint16_t address;
+    uint64_t write;
+    bool is_write;
+    uint64_t expect;
+    bool error;
+  };
+  const std::vector<Access> accesses = {
+      {reg::kPower, 0, false, 0x110, false},
+      {reg::kWdog, 0, false, 0x00400400, false},
+      {reg::kPower, 0xfffffffffffffc05ull, true, 0, false},
+      {reg::kPower, 0, false, 0x005, false},
+      {reg::kPower, 0x3ff, true, 0, false},
+      {reg::kPower, 0, false, 0x3ff, false},
+      {reg::kWdog, ~uint64_t(0), true, 0, false},
+      {reg::kWdog, 0, false, 0xffffffff, false},
+      {reg::kWdog, 0, true, 0, false},
+      {reg::kWdog, 0, false, 0, false},
+      {reg::kStatus, 0x7, true, 0, true},
+      {reg::kWdog, wdog_value(16, 40), true, 0, false},
+      {reg::kPower, power_value(8, 2), true, 0, false},
+      {reg::kPower, 0, false, power_value(8, 2), false},
+  };
+
+  Monitor monitor(bench);
+  struct Seen {
+    uint64_t reads = 0, stream = 0, gated = 0, forced = 0, mismatches = 0;
+    std::string first;
+  };
+  auto seen = std::make_shared<Seen>();
+  auto history = std::make_shared<std::map<uint64_t, unsigned>>();  // cycle to gated | forced << 1
+  auto step = std::make_shared<size_t>(0);
+  auto started = std::make_shared<bool>(false);
+  auto snooped = std::make_shared<uint64_t>(0);
+  std::string errors;
+
+  bench.on_sample = [&bench, &monitor, history] {
+    monitor.sample();
+    (*history)[bench.now()] = unsigned(monitor.gated) | (unsigned(monitor.forced) << 1);
+    if (history->size() > 64) history->erase(history->begin());
+  };
+  bench.on_cycle = [&bench, &accesses, &errors, seen, history, step, started, snooped, exit_line] {
+    if (!*started) {
+      *started = true;
+      for (const Access& access : accesses) {
+        auto check = [&errors, access](uint64_t value, bool error) {
+          char text[160];
+          if (error != access.error) {
+            std::snprintf(text, sizeof text, "%s of %03x gave error %d", access.is_write ? "write" : "read",
+                          access.address, int(error));
+            errors += std::string(errors.empty() ? "" : "; ") + text;
+          } else if (!access.is_write && value != access.expect) {
+            std::snprintf(text, sizeof text, "read of %03x gave %" PRIx64 ", expected %" PRIx64, access.address, value,
+                          access.expect);
+            errors += std::string(errors.empty() ? "" : "; ") + text;
+          }
+        };
+        if (access.is_write)
+          bench.write_register(access.address, access.write, check);
+        else
+          bench.read_register(access.address, check);
+      }
+      return;
+    }
+    if (bench.register_open() || bench.finished()) return;
+    (*step)++;
+    if (*step % 17 == 0) {
+      bench.read_register(reg::kStatus, [&bench, seen, history](uint64_t value, bool error) {
+        seen->reads++;
+        if (value & 1) seen->stream++;
+        if (value & 2) seen->gated++;
+        if (value & 4) seen->forced++;
+        auto found = history->find(bench.now() - 1);
+        unsigned expect = found == history->end() ? 0 : found->second;
+        unsigned got = unsigned((value >> 1) & 3);
+        if (error || (found != history->end() && got != expect) || (value & ~uint64_t(7))) {
+          seen->mismatches++;
+          if (seen->first.empty())
+            seen->first = "STATUS read " + hex(value) + " at cycle " + std::to_string(bench.now()) +
+                          ", the path controller had gated " + std::to_string(expect & 1) + " forced " +
+                          std::to_string(expect >> 1);
+        }
+      });
+    }
+    // Snoop the exit's line out now and then, so that an exit waits on L2
+    // long enough to trip the watchdog.
+    if (!bench.snoop_busy() && bench.now() > *snooped + 3000 && bench.uops_from_cache() > 1000) {
+      *snooped = bench.now();
+      bench.send_snoop(exit_line);
+    }
+  };
+  bench.execute("power_registers");
+  std::printf("power_registers: %" PRIu64 " STATUS reads, stream mode in %" PRIu64 ", gated in %" PRIu64
+              ", forced in %" PRIu64 "\n",
+              seen->reads, seen->stream, seen->gated, seen->forced);
+  if (!errors.empty()) bench.fail(errors);
+  if (seen->mismatches) bench.fail(std::to_string(seen->mismatches) + " STATUS reads disagree: " + seen->first);
+  if (!seen->stream || !seen->gated || !seen->forced)
+    bench.fail("STATUS never showed every field set (stream mode, gated and forced)");
+}
+
+}  // namespace harness

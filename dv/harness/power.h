@@ -1,0 +1,14 @@
+#pragma once
+
+#include "bench.h"
+
+namespace harness {
+
+void power_miss_bound(Bench& bench);
+void power_long_streak(Bench& bench);
+void power_fill_sleep(Bench& bench);
+void power_watchdog(Bench& bench);
+void power_gating_stream(Bench& bench);
+void power_registers(Bench& bench);
+
+}  // namespace harness
