@@ -1000,6 +1000,7 @@ class Bench {
           uop.path = 1;
         }
         ++stats.reads;
+        model_.read_sent(flight.seq, expect->entry->key, expect->entry->lines);
         model_.uoc_block(flight.seq);
         stream_mode_ = true;
         last_uoc_carry_ = expect->entry->carry_out;
@@ -1223,6 +1224,7 @@ class Bench {
       } else if (done != 1) {
         report("empty block's group reports " + std::to_string(done) + " blocks done");
       }
+      model_.read_done(front.seq);
       flights_.pop_front();
       return;
     }
@@ -1258,7 +1260,10 @@ class Bench {
       report("group reports " + std::to_string(done) + " blocks done, " + std::to_string(ended) +
              " ended in it");
     if (ended > 1 || (ended == 1 && index < flights_.size() && flights_[index].delivered)) ++stats.multi_block_groups;
-    for (unsigned i = 0; i < ended; ++i) flights_.pop_front();
+    for (unsigned i = 0; i < ended; ++i) {
+      model_.read_done(flights_.front().seq);
+      flights_.pop_front();
+    }
   }
 
   std::string name_;

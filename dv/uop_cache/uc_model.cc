@@ -73,7 +73,19 @@ void Model::begin(uint64_t cycle) {
   errors_.clear();
 }
 
+void Model::read_sent(unsigned seq, const Key& key, unsigned lines) {
+  Read read;
+  read.key = key;
+  read.lines = lines;
+  read.removed = entries_.count(key) == 0;  // hit in the cycle of its invalidation
+  reads_[seq] = read;
+}
+
+void Model::read_done(unsigned seq) { reads_.erase(seq); }
+
 void Model::remove(std::map<Key, Entry>::iterator it) {
+  for (auto& [seq, read] : reads_)
+    if (read.key == it->first) read.removed = true;
   dying_[it->first] = it->second;
   entries_.erase(it);
   ++stats.invalidated;
@@ -125,6 +137,7 @@ void Model::reset() {
   filter_count_ = 0;
   filter_last_.clear();
   legacy_count_ = 0;
+  reads_.clear();
   uoc_en_changed_ = false;
   notices_.clear();
   last_notices_.clear();
@@ -468,7 +481,12 @@ void Model::apply_grant() {
     for (const auto& [other, entry] : entries_)
       if (other.window == key.window) window_lines += entry.lines;
     unsigned lines = build_->entry.lines;
-    if (occupied(set) + lines > ways_ || window_lines + lines > line_limit()) {
+    std::set<Key> pinned_keys;
+    unsigned pinned = 0;
+    for (const auto& [seq, read] : reads_)
+      if (read.removed && set_of(read.key.window) == set && pinned_keys.insert(read.key).second)
+        pinned += read.lines;
+    if (occupied(set) + pinned + lines > ways_ || window_lines + lines > line_limit()) {
       // Victims are free to choose, and a set whose ways are pinned by reads
       // may leave the build no way at all
       make_unsure(set);
@@ -537,6 +555,13 @@ std::vector<std::string> Model::end(bool slot_req, bool built, bool aborted) {
     for (Row& row : rows_)
       if (row.valid && (sfence_all_ || row.block.key.asid == sfence_asid_)) row.mark = Tri::kYes;
     stopped_ = true;
+  }
+  // A flushed read may keep its ways pinned while it drains
+  for (auto it = reads_.begin(); it != reads_.end();) {
+    if (flush_ && it->second.flushed_at == 0) it->second.flushed_at = now_;
+    auto next = std::next(it);
+    if (it->second.flushed_at != 0 && now_ > it->second.flushed_at + 16) reads_.erase(it);
+    it = next;
   }
   if (flush_) {
     for (Row& row : rows_) row = Row{};

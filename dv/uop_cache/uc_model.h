@@ -161,6 +161,11 @@ class Model {
   // A hit or miss seen on an unsure entry settles it
   void lookup_result(const Key& key, bool hit);
 
+  // Read requests pin their ways until the last line is read, so an entry
+  // invalidated under a read still holds its ways
+  void read_sent(unsigned seq, const Key& key, unsigned lines);
+  void read_done(unsigned seq);
+
   void legacy(const LegacyBlock& block);
   void uoc_block(unsigned seq);  // its FTQ index holds no legacy block now
   void window(const WindowReport& report);
@@ -218,6 +223,13 @@ class Model {
     unsigned set, ways;
   };
 
+  struct Read {
+    Key key;
+    unsigned lines = 1;
+    bool removed = false;
+    uint64_t flushed_at = 0;  // 0 while the read is live
+  };
+
   void apply_causes();
   void apply_marks();
   void apply_grant();
@@ -233,6 +245,7 @@ class Model {
   uint64_t now_ = 0;
   std::map<Key, Entry> entries_;
   std::map<Key, Entry> dying_;  // invalidated this cycle, lookups may still see them
+  std::map<unsigned, Read> reads_;  // by seq
   std::array<Row, kRows> rows_{};
   std::optional<Build> build_;
   bool stopped_ = false;
