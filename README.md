@@ -94,8 +94,17 @@ checks the two protocol models (1,677,030 and 811,861 states, both under a
 minute).
 
 The micro-op cache targets (85% of micro-ops from the cache, 80% fewer data
-reads, 5.5 micro-ops per cycle, the 4-cycle miss bound) are not measured yet,
-because the micro-op cache is not built.
+reads, 5.5 micro-ops per cycle) are not measured yet, because the micro-op
+cache is not built.
+
+The miss bound is measured by the test `power_miss_bound`, from the cycle U1
+sends a block to the legacy path in stream mode to the cycle the instruction
+cache takes it into I1, over hit runs of 1 to 600 iterations (the idle
+timer saturated in the longest).
+
+| WAKE_CYCLES | 0 | 1 | 2 | 3 |
+|---|---|---|---|---|
+| worst U1 to I1, cycles (bound 4) | 1 | 2 | 3 | 4 |
 
 ### Synthesis
 
@@ -124,10 +133,14 @@ stage, now has 374 ps to spare.
 
 ## Known issues
 
-- The micro-op cache, the path controller, clock gating, the wake timer
-  and the watchdog are not built. `UOC_EN`, `GATE_EN`, `FILTER_EN`,
-  `FORCE_LEGACY`, POWER, FILTER and WDOG are stored but have no effect, and
-  their counters and STATUS read 0.
+- Clock gates sit in front of the instruction cache data RAMs, the aligner
+  and the decoder only. The micro-op cache data banks are not gated in
+  legacy mode, although the architecture enables them only for build
+  writes.
+- The specification cancels a pending resync request on a redirect in the
+  same cycle, except for fence.i and breakpoint writes. A watchdog request
+  is held until the FTQ's resync pulse instead, so a redirect does not
+  cancel it. No test aims at this case.
 - Legacy instructions per cycle miss 3.6 on collatz (3.29) and matmul
   (3.58). The instruction cache reads one window per cycle, which caps the
   legacy path at the instructions per block. Collatz runs long phases of
