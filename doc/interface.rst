@@ -887,10 +887,12 @@ its block is delivered), so a testbench checks the stream and the rules
 below, not the path of each block.
 
 - An entry is keyed by window, ASID, translation enable, start halfword, end
-  halfword, taken flag and carry-in. A lookup hits only on an exact key match.
-  The taken flag is needed because a block that ends at halfword 15 on the
-  first half of a 32-bit instruction gives a partial marker when taken and
-  leaves a dangling halfword when not. The
+  halfword and carry-in. A lookup hits only on an exact key match, and a taken
+  block never hits an entry that ends on a dangling halfword. A block that
+  ends at halfword 15 on the first half of a 32-bit instruction gives a
+  partial marker when taken and leaves a dangling halfword when not, while
+  any other block gives the same micro-ops taken or not, so one entry serves
+  both. The
   translation enable is part of the key, so M-mode code at the same VA as a
   user loop never hits the user's entries, and a block reuses the previous
   block's translation only in the same context.
