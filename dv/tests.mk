@@ -122,7 +122,8 @@ DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_bound
 	decode_sweep:sweep uoc_fuse_window:fuse uoc_fuse_page:pages uoc_bkpt_pair:fuse \
 	uoc_sfence_build:uoc uoc_xlate_key:uoc uoc_empty_block:uoc uoc_straddle_snoop:uoc \
 	uoc_tail_miss:uoc uoc_alternate:uoc uoc_ten_uops:uoc uoc_hundred_windows:uoc \
-	uoc_snoop_cached:uoc uoc_evict_parity:uoc
+	uoc_snoop_cached:uoc uoc_evict_parity:uoc uoc_force_legacy:control uoc_enable_toggle:control \
+	uoc_filter_on:control uoc_filter_off:control uoc_filter_interval:control uoc_flush_build:control
 
 DIRECTED_TESTS += power_miss_bound:power power_long_streak:power power_fill_sleep:power power_watchdog:power power_gating_stream:power power_registers:power
 directed_name = $(word 1,$(subst :, ,$(1)))

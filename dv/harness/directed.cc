@@ -11,6 +11,14 @@
 
 namespace harness {
 
+// CTRL and FILTER settings (control.cc)
+void uoc_force_legacy(Bench& bench);
+void uoc_enable_toggle(Bench& bench);
+void uoc_filter_on(Bench& bench);
+void uoc_filter_off(Bench& bench);
+void uoc_filter_interval(Bench& bench);
+void uoc_flush_build(Bench& bench);
+
 namespace {
 
 using Symbols = std::map<std::string, uint64_t>;
@@ -2025,6 +2033,12 @@ const Test kTests[] = {
     {"power_watchdog", power_watchdog},
     {"power_gating_stream", power_gating_stream},
     {"power_registers", power_registers},
+    {"uoc_force_legacy", uoc_force_legacy},
+    {"uoc_enable_toggle", uoc_enable_toggle},
+    {"uoc_filter_on", uoc_filter_on},
+    {"uoc_filter_off", uoc_filter_off},
+    {"uoc_filter_interval", uoc_filter_interval},
+    {"uoc_flush_build", uoc_flush_build},
 };
 
 }  // namespace
