@@ -43,8 +43,9 @@ their tests are in the test plan for that unit.
      - target miss
      - A finished build waits for a write slot that the path controller
        grants within a bound.
-     - ``make test`` case ``uoc_tail_miss`` and the share printed for every
-       kernel
+     - ``make test`` cases ``uoc_tail_miss`` and ``uoc_flush_build`` (a
+       complete build survives a redirect or resync), and the share printed
+       for every kernel
    * - R5
      - A 10-micro-op loop across a window boundary gives two blocks per
        iteration and only 5.0 micro-ops per cycle.
@@ -87,7 +88,8 @@ their tests are in the test plan for that unit.
      - target miss
      - 512 one-bit entries hashed on ASID, window and start, cleared after a
        programmable interval.
-     - ``make test`` case ``uoc_hundred_windows``
+     - ``make test`` cases ``uoc_hundred_windows``, ``uoc_filter_on``,
+       ``uoc_filter_off`` and ``uoc_filter_interval``
    * - R11
      - U1 compare, controller logic and clock-gate enable in one cycle nearly
        fill the clock period.

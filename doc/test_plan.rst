@@ -284,6 +284,59 @@ other than ``fuse`` and ``pages`` are in ``uoc.S``.
 Rename is held from the snoop request to its ack in the snoop tests with new
 bytes, so that every micro-op taken after the ack must carry the new bytes.
 
+Control settings
+----------------
+
+These tests change CTRL and FILTER through the register port while a loop
+runs, and run the program ``control.S``. A register write takes effect from
+the next block looked up, so a test judges only blocks that the FTQ takes
+after the write's response, and reads counters only once the blocks looked
+up before it have drained (400 cycles later).
+
+The reuse filter tests pass over a region of four windows, each pass behind
+a spacer loop of 100 iterations. The spacer holds an armed address on the
+second halfword of an instruction, so it is legacy-only and never occupies
+the build buffer, and every build finishes before the next pass. Rename
+stalls but nothing is mispredicted, so every block taken is delivered once.
+The specification does not give the filter's hash, so two windows can share
+a bit. The programs keep the keys fetched between filter clears to a handful
+to make that unlikely, and a failure of ``uoc_filter_on`` should first be
+checked for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``uoc_force_legacy``
+     - a loop of three lines with FORCE_LEGACY set from reset, then cleared
+       and set again for four rounds: no block taken after the write while
+       it is set comes from the cache, CNT_UOC_HITS stays still, and every
+       round reaches the cache again once it is cleared
+   * - ``uoc_enable_toggle``
+     - the same with UOC_EN cleared and set again; CNT_UOC_BUILDS also stays
+       still while it is clear, and the stream is checked throughout
+   * - ``uoc_filter_on``
+     - one-shot windows, then the region in six passes: CNT_UOC_BUILDS is 0
+       at the first pass, the second pass comes from the legacy path, and
+       every later pass from the cache
+   * - ``uoc_filter_off``
+     - the same with FILTER_EN clear: something is built before the first
+       pass, and every pass after the first comes from the cache
+   * - ``uoc_filter_interval``
+     - INTERVAL written as 16 with reserved bits set (it must read back 16),
+       so the filter is cleared between passes and the first five passes
+       come from the legacy path; then INTERVAL 4096, and the last of ten
+       passes must come from the cache
+   * - ``uoc_flush_build``
+     - FILTER_EN clear. A snoop drops ring_x's entry, so its next fetch must
+       be legacy. One to seven cycles after rename takes its last micro-op
+       (the build is complete and usually still waits for its slot), a
+       redirect or a resync from a snoop of another retained line flushes
+       the front end. The predictor then pauses 100 cycles, and ring_x must
+       hit on its next fetch because a complete build survives a flush.
+       Sixteen rounds, half of each
+
 Gating, wake and watchdog
 -------------------------
 
@@ -398,7 +451,6 @@ Cases not covered yet
 ---------------------
 
 - First lines of a set spread over both banks, with a loop of 160 windows.
-- The FORCE_LEGACY and FILTER_EN settings.
 
 Known weaknesses
 ----------------
