@@ -621,4 +621,33 @@ module tk_frontend
   `TK_ASSERT_KNOWN(uop_valid_known_a, uop_valid_o)
   `TK_ASSERT_KNOWN(pred_ready_known_a, pred_ready_o)
 
+`ifndef SYNTHESIS
+  // INCLUSION
+  // A valid micro-op cache way points at valid instruction cache ways: its
+  // own line and, for a straddler from another line, that line. Both valid
+  // bits clear at the same edge, so the sampled state never breaks this.
+  logic inclusion_ok;
+
+  always_comb begin
+    inclusion_ok = 1'b1;
+    for (int unsigned set = 0; set < UC_SETS_P; set++) begin
+      for (int unsigned way = 0; way < UC_WAYS_P; way++) begin
+        if (u_uop_cache.u_tags.valid_q[set][way]) begin
+          if (!u_icache.u_state.valid_q[u_uop_cache.u_tags.entry_q[set][way].ptr.set]
+                                       [u_uop_cache.u_tags.entry_q[set][way].ptr.way]) begin
+            inclusion_ok = 1'b0;
+          end
+          if (u_uop_cache.u_tags.entry_q[set][way].prev_valid &&
+              !u_icache.u_state.valid_q[u_uop_cache.u_tags.entry_q[set][way].prev_ptr.set]
+                                       [u_uop_cache.u_tags.entry_q[set][way].prev_ptr.way]) begin
+            inclusion_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  `TK_ASSERT(inclusion_a, inclusion_ok)
+`endif
+
 endmodule
