@@ -160,7 +160,9 @@ def main():
         return 1
     if worst["slack"] < 0:
         failing = sum(1 for entry in endpoints if entry["slack"] < 0)
-        print(f"timing_summary: setup fails at {failing} endpoints", file=sys.stderr)
+        listed = len(endpoints)
+        print(f"timing_summary: setup fails at {failing} of the {listed} endpoints listed",
+              file=sys.stderr)
         return 1
     return 0
 
