@@ -664,7 +664,17 @@ module tk_uop_cache_build
 
   assign wr_valid_o = state_q == BUILD_WRITE;
   assign wr_set_o   = uc_set_t'(key_q.window[SET_W-1:0]);
-  assign wr_way_o   = way_q[line_q];
+
+  // Line numbers reach 3 while three ways are kept, so the way is selected by
+  // compare rather than indexed.
+  always_comb begin
+    wr_way_o = way_q[0];
+    for (int unsigned k = 1; k < UC_MAX_LINES; k++) begin
+      if (line_q == line_count_t'(k)) begin
+        wr_way_o = way_q[k];
+      end
+    end
+  end
 
   always_comb begin
     line_left = count_q;
