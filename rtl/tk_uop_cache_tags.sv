@@ -75,7 +75,6 @@ module tk_uop_cache_tags
     logic xlate;
     halfword_t start_hw;
     halfword_t end_hw;
-    logic taken;
   } way_key_t;
 
   typedef struct packed {
@@ -196,13 +195,15 @@ module tk_uop_cache_tags
     return all_valid;
   endfunction
 
-  // Head way with the key, carry-in left to the caller
+  // Head way with the key, carry-in left to the caller. The taken flag is not
+  // stored, because a block gives the same micro-ops taken or not unless it
+  // ends on a dangling halfword, and then its taken form is never built. So a
+  // taken block only has to miss entries with carry-out.
   function automatic logic key_match(input way_key_t way_key, input line_count_t line,
                                      input uc_key_t key);
     return line == '0 && way_key.tag == key.window[VA_WINDOW_W-1:SET_W] &&
         way_key.asid == key.asid && way_key.xlate == key.xlate &&
-        way_key.start_hw == key.start_hw && way_key.end_hw == key.end_hw &&
-        way_key.taken == key.taken;
+        way_key.start_hw == key.start_hw && way_key.end_hw == key.end_hw;
   endfunction
 
   function automatic logic pointer_hit(input ic_ptr_t ptr, input logic [IC_SET_W-1:0] set,
@@ -246,6 +247,7 @@ module tk_uop_cache_tags
     for (int unsigned b = 0; b < 2; b++) begin
       for (int unsigned w = 0; w < WAYS; w++) begin
         lookup_key_match[b][w] = lookup_valid_row[b][w] &&
+            !(lookup_key_i[b].taken && lookup_row[b][w].carry_out) &&
             key_match(lookup_row[b][w].key, lookup_row[b][w].layout.line, lookup_key_i[b]);
         lookup_lines_valid[b][w] = lines_valid(lookup_valid_row[b], lookup_row[b][w].layout.lines,
                                                lookup_row[b][w].layout.line_way);
@@ -380,6 +382,7 @@ module tk_uop_cache_tags
       own[w] = alloc_valid_row[w] && alloc_row[w].key.tag == alloc_tag;
       head[w] = alloc_row[w].layout.line == '0;
       duplicate[w] = alloc_valid_row[w] && alloc_row[w].carry_in == alloc_carry_in_i &&
+          !(alloc_key_i.taken && alloc_row[w].carry_out) &&
           key_match(alloc_row[w].key, alloc_row[w].layout.line, alloc_key_i);
       alloc_entry_ways[w] = entry_ways(alloc_row[w].layout.lines, alloc_row[w].layout.line_way);
     end
@@ -483,7 +486,6 @@ module tk_uop_cache_tags
     alloc_entry.key.xlate       = alloc_key_i.xlate;
     alloc_entry.key.start_hw    = alloc_key_i.start_hw;
     alloc_entry.key.end_hw      = alloc_key_i.end_hw;
-    alloc_entry.key.taken       = alloc_key_i.taken;
     alloc_entry.carry_in        = alloc_carry_in_i;
     alloc_entry.layout.line     = '0;
     alloc_entry.layout.lines    = alloc_lines_i;
