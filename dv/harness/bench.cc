@@ -818,7 +818,8 @@ bool Bench::is_icache_data(const std::string& name) {
 
 int Bench::upset(const char* name, int row, int width) {
   if (in_reset_) return -1;
-  if (is_icache_data(name)) {
+  std::string name_text = name;
+  if (is_icache_data(name_text)) {
     ic_read_macros_++;
     if (ic_read_last_cycle_ != cycle_) ic_read_cycles_++;
     ic_read_last_cycle_ = cycle_;
@@ -826,7 +827,8 @@ int Bench::upset(const char* name, int row, int width) {
   int bit = -1;
   if (upset_hook)
     bit = upset_hook(name, row, width);
-  else if (options.parity_inject > 0 && random.chance(options.parity_inject))
+  else if (options.parity_inject > 0 && name_text.find("g_way[") != std::string::npos &&
+           random.chance(options.parity_inject))
     bit = int(random.range(0, uint64_t(width - 1)));
   if (bit >= 0) {
     flips_++;

@@ -578,8 +578,15 @@ void fill_error(Bench& bench) {
     bench.fail(std::to_string(bench.exceptions_seen[kExcAccessFault]) + " access faults, expected 2");
 }
 
-bool is_tag_array(const std::string& name) { return name.find(".u_tag.") != std::string::npos; }
-bool is_data_array(const std::string& name) { return name.find(".u_data.") != std::string::npos; }
+// Only the instruction cache's arrays carry parity. The micro-op cache data
+// banks share the u_data name, so the way generate is part of the match.
+bool is_icache_array(const std::string& name) { return name.find("g_way[") != std::string::npos; }
+bool is_tag_array(const std::string& name) {
+  return is_icache_array(name) && name.find(".u_tag.") != std::string::npos;
+}
+bool is_data_array(const std::string& name) {
+  return is_icache_array(name) && name.find(".u_data.") != std::string::npos;
+}
 
 int way_of(const std::string& name) {
   size_t at = name.find("g_way[");
