@@ -200,8 +200,9 @@ module tk_uop_cache_tags
   // ends on a dangling halfword, and then its taken form is never built. So a
   // taken block only has to miss entries with carry-out.
   function automatic logic key_match(input way_key_t way_key, input line_count_t line,
-                                     input uc_key_t key);
-    return line == '0 && way_key.tag == key.window[VA_WINDOW_W-1:SET_W] &&
+                                     input logic carry_out, input uc_key_t key);
+    return line == '0 && !(key.taken && carry_out) &&
+        way_key.tag == key.window[VA_WINDOW_W-1:SET_W] &&
         way_key.asid == key.asid && way_key.xlate == key.xlate &&
         way_key.start_hw == key.start_hw && way_key.end_hw == key.end_hw;
   endfunction
@@ -246,9 +247,12 @@ module tk_uop_cache_tags
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
       for (int unsigned w = 0; w < WAYS; w++) begin
-        lookup_key_match[b][w] = lookup_valid_row[b][w] &&
-            !(lookup_key_i[b].taken && lookup_row[b][w].carry_out) &&
-            key_match(lookup_row[b][w].key, lookup_row[b][w].layout.line, lookup_key_i[b]);
+        lookup_key_match[b][w] = lookup_valid_row[b][w] && key_match(
+          lookup_row[b][w].key,
+          lookup_row[b][w].layout.line,
+          lookup_row[b][w].carry_out,
+          lookup_key_i[b]
+        );
         lookup_lines_valid[b][w] = lines_valid(lookup_valid_row[b], lookup_row[b][w].layout.lines,
                                                lookup_row[b][w].layout.line_way);
       end
@@ -381,9 +385,8 @@ module tk_uop_cache_tags
     for (int unsigned w = 0; w < WAYS; w++) begin
       own[w] = alloc_valid_row[w] && alloc_row[w].key.tag == alloc_tag;
       head[w] = alloc_row[w].layout.line == '0;
-      duplicate[w] = alloc_valid_row[w] && alloc_row[w].carry_in == alloc_carry_in_i &&
-          !(alloc_key_i.taken && alloc_row[w].carry_out) &&
-          key_match(alloc_row[w].key, alloc_row[w].layout.line, alloc_key_i);
+      duplicate[w] = alloc_valid_row[w] && alloc_row[w].carry_in == alloc_carry_in_i && key_match(
+          alloc_row[w].key, alloc_row[w].layout.line, alloc_row[w].carry_out, alloc_key_i);
       alloc_entry_ways[w] = entry_ways(alloc_row[w].layout.lines, alloc_row[w].layout.line_way);
     end
   end
