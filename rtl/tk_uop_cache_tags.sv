@@ -326,6 +326,7 @@ module tk_uop_cache_tags
   tag_t alloc_tag;
   way_entry_t alloc_row[WAYS];
   way_mask_t alloc_valid_row;
+  way_mask_t plan_valid_row;
   way_mask_t pinned;
   way_mask_t own;  // valid ways of the build's window
   way_mask_t head;
@@ -358,6 +359,10 @@ module tk_uop_cache_tags
 
   assign alloc_valid_row = valid_q[alloc_set];
 
+  // The plan sees this cycle's invalidations, so a way freed now is free in
+  // the slot that follows.
+  assign plan_valid_row  = alloc_valid_row & ~invalidate[alloc_set];
+
   // Pinned ways of queued reads, and of reads entering this cycle
   always_comb begin
     pinned = '0;
@@ -383,7 +388,7 @@ module tk_uop_cache_tags
 
   always_comb begin
     for (int unsigned w = 0; w < WAYS; w++) begin
-      own[w] = alloc_valid_row[w] && alloc_row[w].key.tag == alloc_tag;
+      own[w] = plan_valid_row[w] && alloc_row[w].key.tag == alloc_tag;
       head[w] = alloc_row[w].layout.line == '0;
       duplicate[w] = alloc_valid_row[w] && alloc_row[w].carry_in == alloc_carry_in_i && key_match(
           alloc_row[w].key, alloc_row[w].layout.line, alloc_row[w].carry_out, alloc_key_i);
@@ -420,7 +425,7 @@ module tk_uop_cache_tags
   // victim's other ways become free for the following lines.
   always_comb begin
     victims = own_evict;
-    available = ~pinned & (~alloc_valid_row | own_evict);
+    available = ~pinned & (~plan_valid_row | own_evict);
     chosen = '0;
     line_pick = '0;
     ways_found = window_fit;
@@ -437,13 +442,13 @@ module tk_uop_cache_tags
         end else if (|candidates) begin
           line_pick[k] = lowest_way(candidates);
         end else begin
-          candidates = alloc_valid_row & ~pinned & ~victims & ~chosen & ~own;
+          candidates = plan_valid_row & ~pinned & ~victims & ~chosen & ~own;
           if (|(candidates & bank_mask)) begin
             line_pick[k] = rotated_way(candidates & bank_mask, victim_start_q);
           end else if (|candidates) begin
             line_pick[k] = rotated_way(candidates, victim_start_q);
           end else begin
-            candidates   = alloc_valid_row & ~pinned & ~victims & ~chosen;
+            candidates   = plan_valid_row & ~pinned & ~victims & ~chosen;
             line_pick[k] = rotated_way(candidates, victim_start_q);
           end
           for (int unsigned w = 0; w < WAYS; w++) begin
