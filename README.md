@@ -56,10 +56,10 @@ build/tk_harness --elf sw/loops/crc32.elf --commits build/sw/crc32.commits --uoc
 ```
 
 `.ci/run` installs what it needs and runs lint, test, elab and the mutants of
-the units whose tests pass. It took about 23 minutes on 8 cores, most of it
-the mutants, each of which runs the whole top-level suite. That is longer
-than the ten minutes CI aims at. The tools that run each step are listed in
-[tools/README.rst](tools/README.rst).
+the units whose tests pass (`make mutants-ci`), each mutant against its own
+named test. The times it took on a clean checkout with an empty HOME, on 8
+cores shared with other jobs (load average about 40), are under known issues.
+The tools that run each step are listed in [tools/README.rst](tools/README.rst).
 
 The architectural instruction order comes from QEMU user mode, not Spike,
 which no package registry here serves (see [sw/README.rst](sw/README.rst)).
@@ -88,9 +88,10 @@ planted mispredictions, over the whole program, against the 3.6 target.
 `make test` passes its 49 top-level runs, the aligner testbench and the
 reference model's self-check at SEED=11, in Verilator and in the four-state
 simulator (`make sim4`), and the top-level runs pass at SEED=1 to 4 as well.
-`make mutants` kills 19 of the 22 mutants of the legacy units and proves the
-other three equal to the design. `make lint` and `make elab` pass. `make model`
-checks the two protocol models (1,677,030 and 811,861 states, both under a
+`make mutants`, with each row run against its own named test, kills 17 of
+the 22 mutants of the legacy units and proves three equal to the design. The
+other two survive (see [dv/mutants/README.rst](dv/mutants/README.rst)).
+`make lint` and `make elab` pass. `make model` checks the two protocol models (1,677,030 and 811,861 states, both under a
 minute).
 
 The micro-op cache targets (85% of micro-ops from the cache, 80% fewer data
@@ -134,6 +135,19 @@ spare.
 
 ## Known issues
 
+- CI misses its ten-minute aim. On a clean checkout on 8 cores, with a load
+  average near 40 from other jobs, `make lint` took 30 s, `make test SEED=11`
+  28.5 minutes and `make elab` a few seconds. The test time goes into
+  Verilator builds (the top-level harness, its parameter variants and the
+  aligner testbench). On an idle machine the harness build took 3.4 minutes
+  of one core and each of the 49 runs then in the suite under 5 s. The
+  mutant step builds the harness once per row, and its 18 top-level rows took
+  64 minutes under the same load.
+- Mutants M06 (snoop grant inverted) and M07 (ERRINFO valid stuck at 0) in
+  the instruction cache survive their named tests, `test-snoop_queued` and
+  `test-snoop_tag_parity`, on the current tree, although both tests killed
+  them on an earlier one. They need a new test or a proof, and
+  `make mutants-ci` fails until then.
 - Clock gates sit in front of the instruction cache data RAMs, the aligner
   and the decoder only. The micro-op cache data banks are not gated in
   legacy mode, although the architecture enables them only for build
