@@ -91,8 +91,8 @@ simulator (`make sim4`), and the top-level runs pass at SEED=1 to 4 as well.
 `make mutants`, with each row run against its own named test, kills 17 of
 the 22 mutants of the legacy units and proves three equal to the design. The
 other two survive (see [dv/mutants/README.rst](dv/mutants/README.rst)).
-`make lint` and `make elab` pass. `make model` checks the two protocol models (1,677,030 and 811,861 states, both under a
-minute).
+`make lint` and `make elab` pass. `make model` checks the two protocol
+models (1,677,030 and 811,861 states, both under a minute).
 
 The micro-op cache targets (85% of micro-ops from the cache, 80% fewer data
 reads, 5.5 micro-ops per cycle) are not measured yet, because the micro-op
