@@ -25,13 +25,16 @@ module tk_aligner_fetch_buffer #(
   entry_t [  DEPTH-1:0] entry_q;
   logic   [COUNT_W-1:0] count_q;
   logic   [COUNT_W-1:0] count_d;
+  logic                 empty_q;  // count_q is zero
   logic                 empty;
   logic                 shift;
   logic                 store;
   logic   [COUNT_W-1:0] store_index;
 
   // HEAD AND BYPASS
-  assign empty = count_q == '0;
+  // The empty flag is a flop of its own, because it selects the bypass for
+  // the whole window and a compare on the count would sit ahead of that.
+  assign empty = empty_q;
   assign head_valid_o = !empty || push_i;
   assign head_o = empty ? push_entry_i : entry_q[0];
 
@@ -53,8 +56,10 @@ module tk_aligner_fetch_buffer #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      empty_q <= 1'b1;
     end else begin
       count_q <= count_d;
+      empty_q <= count_d == '0;
     end
   end
 
@@ -83,5 +88,6 @@ module tk_aligner_fetch_buffer #(
   `TK_ASSERT(fetch_buffer_within_depth, count_q <= COUNT_W'(DEPTH))
   `TK_ASSERT(fetch_buffer_no_overflow, push_i |-> count_q < COUNT_W'(DEPTH))
   `TK_ASSERT(fetch_buffer_pop_valid, pop_i |-> head_valid_o)
+  `TK_ASSERT(fetch_buffer_empty_copy, empty_q == (count_q == '0))
 
 endmodule
