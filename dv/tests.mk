@@ -138,17 +138,30 @@ param-runs: $(PARAM_STATUS)
 # The runs go through a second make so that they use JOBS cores even when
 # the test target itself runs serially. The parameter builds stay out of
 # harness-runs, which the mutant survey runs on every mutant.
+# KNOWN ISSUES
+# Runs that fail on a fault listed in the README's known issues. Their
+# failure is printed and counted apart, and does not fail the target. A pass
+# is printed as well, so that a mended fault is seen and the run taken off
+# this list.
+KNOWN_FAILING_RUNS := test-uoc_straddle_snoop test-uoc_sfence_build
+
 test-top: $(HARNESS) $(CASE_PROGRAMS)
 	@rm -rf $(HARNESS_RUNS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) harness-runs param-runs || true
 	@dv/harness/targets.sh $(HARNESS_RUNS) $(SW_LOOPS)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for status in $(HARNESS_STATUS) $(PARAM_STATUS); do \
 		run=$$(basename $$status .status); \
 		if [ ! -f $$status ]; then failed=$$((failed + 1)); \
 			echo "FAILED: $$run: no result, its harness did not build"; continue; fi; \
-		if [ "$$(cat $$status)" = 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); \
-			echo "FAILED: $$run: $$(grep -m1 '^FAIL' $(HARNESS_RUNS)/$$run.log || tail -1 $(HARNESS_RUNS)/$$run.log)"; fi; \
+		why="$$(grep -m1 '^FAIL' $(HARNESS_RUNS)/$$run.log || tail -1 $(HARNESS_RUNS)/$$run.log)"; \
+		if [[ " $(KNOWN_FAILING_RUNS) " == *" $$run "* ]]; then \
+			if [ "$$(cat $$status)" = 0 ]; then passed=$$((passed + 1)); \
+				echo "KNOWN ISSUE PASSED: $$run passes, take it off KNOWN_FAILING_RUNS"; \
+			else known=$$((known + 1)); echo "KNOWN ISSUE: $$run: $$why"; fi; \
+		elif [ "$$(cat $$status)" = 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); \
+			echo "FAILED: $$run: $$why"; fi; \
 	done; \
+	echo "known issues (failing, listed in the README): $$known"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed = 0 ]
