@@ -742,6 +742,8 @@ void queued_snoops(Bench& bench, const char* name, bool tag_upset) {
   auto resynced = std::make_shared<unsigned>(0);
   auto snoop_set = std::make_shared<int>(-1);
   auto restore = std::make_shared<std::map<std::string, int>>();
+  auto snooped = std::make_shared<std::map<uint64_t, unsigned>>();
+  auto parity_count = std::make_shared<uint64_t>(0);
 
   if (tag_upset) {
     // The snoop's tag read sees one flipped bit in every way of the set, and
@@ -765,7 +767,8 @@ void queued_snoops(Bench& bench, const char* name, bool tag_upset) {
     };
   }
 
-  bench.on_cycle = [&bench, state, since, accepted, rounds, resynced, snoop_set, tag_upset, kRounds, kLength] {
+  bench.on_cycle = [&bench, state, since, accepted, rounds, resynced, snoop_set, snooped, parity_count, tag_upset, kRounds,
+                    kLength] {
     uint64_t now = bench.now();
     if (*state == State::kRun) {
       if (*rounds < kRounds && now > *since + 600 && bench.commit() > 200 && !bench.diverged() &&
@@ -784,6 +787,7 @@ void queued_snoops(Bench& bench, const char* name, bool tag_upset) {
       const Block& block = live[live.size() - 1 - bench.random.range(0, std::min<size_t>(live.size() - 1, 4))];
       uint64_t line = block.line;
       *state = State::kSnoop;
+      (*snooped)[line]++;
       bench.send_snoop(
           line,
           [&bench, line, accepted, snoop_set, tag_upset] {
@@ -791,8 +795,26 @@ void queued_snoops(Bench& bench, const char* name, bool tag_upset) {
             if (tag_upset) *snoop_set = int(line & 255);
             mutate_line(bench, line);
           },
-          [&bench, accepted, rounds, resynced, state, since, snoop_set, kRounds, kLength] {
+          [&bench, line, accepted, rounds, resynced, state, since, snoop_set, parity_count, tag_upset, kRounds, kLength] {
             *snoop_set = -1;
+
+            // Only the snoop's tag read sees the upset, so a new parity error
+            // must be this snoop's and ERRINFO must name its line.
+            if (tag_upset) {
+              bench.read_register(reg::kParityErrors, [&bench, line, parity_count](uint64_t count, bool) {
+                bool found = count > *parity_count;
+                *parity_count = count;
+                if (!found) return;
+                bench.read_register(reg::kErrinfo, [&bench, line](uint64_t info, bool) {
+                  uint64_t named = (info >> 6) & ((uint64_t(1) << 38) - 1);
+                  if (!(info & 1)) bench.fail("ERRINFO not valid after the snoop of " + hex(line) + " found a tag parity error");
+                  if ((info >> 1) & 1) bench.fail("ERRINFO names the data array after a snoop's tag parity error");
+                  if (named != line)
+                    bench.fail("ERRINFO line " + hex(named) + " after a tag parity error in the snoop of " + hex(line));
+                });
+              });
+            }
+
             if (bench.last_resync_cycle() >= *accepted && bench.last_resync_cycle() <= bench.now()) (*resynced)++;
             else bench.fail("snoop of a line the FTQ holds was acked without a resync");
             (*rounds)++;
@@ -805,6 +827,18 @@ void queued_snoops(Bench& bench, const char* name, bool tag_upset) {
   };
   bench.execute(name);
   if (*rounds < kRounds) bench.fail("only " + std::to_string(*rounds) + " snoops of queued blocks");
+
+  // A line of the loop stays in the cache unless a snoop drops it, so every
+  // other request of it is a fetch that missed.
+  if (!tag_upset) {
+    for (uint64_t line : trace_lines(bench)) {
+      auto found = snooped->find(line);
+      uint64_t allowed = 1 + (found == snooped->end() ? 0 : found->second);
+      if (bench.l2_requests(line) > allowed)
+        bench.fail("line " + hex(line) + " was requested from L2 " + std::to_string(bench.l2_requests(line)) +
+                   " times with " + std::to_string(allowed - 1) + " snoops of it");
+    }
+  }
 }
 
 void snoop_queued(Bench& bench) { queued_snoops(bench, "snoop_queued", false); }
