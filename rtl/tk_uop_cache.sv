@@ -93,7 +93,6 @@ module tk_uop_cache
   ic_ptr_t alloc_prev_ptr;
   logic alloc_duplicate;
   logic alloc_ok;
-  logic alloc_retry;
   uc_way_t [UC_MAX_LINES-1:0] alloc_way;
 
   // TAG COMMIT
@@ -123,6 +122,8 @@ module tk_uop_cache
       .lookup_info_o     (lookup_info_o),
       .pin_valid_i       (pin_valid),
       .pin_i             (pin),
+      .read_valid_i      (read_valid_i),
+      .read_i            (read_i),
       .alloc_valid_i     (alloc_valid),
       .alloc_key_i       (alloc_key),
       .alloc_carry_in_i  (alloc_carry_in),
@@ -134,7 +135,6 @@ module tk_uop_cache
       .alloc_prev_ptr_i  (alloc_prev_ptr),
       .alloc_duplicate_o (alloc_duplicate),
       .alloc_ok_o        (alloc_ok),
-      .alloc_retry_o     (alloc_retry),
       .alloc_way_o       (alloc_way),
       .commit_i          (commit),
       .cancel_i          (cancel),
@@ -208,7 +208,6 @@ module tk_uop_cache
       .alloc_prev_ptr_o  (alloc_prev_ptr),
       .alloc_duplicate_i (alloc_duplicate),
       .alloc_ok_i        (alloc_ok),
-      .alloc_retry_i     (alloc_retry),
       .alloc_way_i       (alloc_way),
       .wr_valid_o        (wr_valid),
       .wr_set_o          (wr_set),

@@ -63,7 +63,6 @@ module tk_uop_cache_build
     output ic_ptr_t                       alloc_prev_ptr_o,
     input  logic                          alloc_duplicate_i,
     input  logic                          alloc_ok_i,
-    input  logic                          alloc_retry_i,
     input  uc_way_t [   UC_MAX_LINES-1:0] alloc_way_i,
 
     // LINE WRITES
@@ -566,8 +565,6 @@ module tk_uop_cache_build
           alloc_valid_o = 1'b1;
           if (alloc_ok_i) begin
             state_d = BUILD_WRITE;
-          end else if (alloc_retry_i) begin
-            state_d = BUILD_WAIT;
           end else begin
             state_d   = BUILD_IDLE;
             aborted_o = 1'b1;

@@ -21,21 +21,22 @@ module tk_uop_cache_tags
     // PINNED WAYS
     input logic     [UC_READ_DEPTH-1:0] pin_valid_i,
     input uc_read_t [UC_READ_DEPTH-1:0] pin_i,
+    input logic     [              1:0] read_valid_i,
+    input uc_read_t [              1:0] read_i,
 
     // ALLOCATION
-    input logic alloc_valid_i,
-    input uc_key_t alloc_key_i,
-    input logic alloc_carry_in_i,
-    input logic [UC_LINE_COUNT_W-1:0] alloc_lines_i,
-    input logic alloc_carry_out_i,
-    input logic [15:0] alloc_carry_bits_i,
-    input ic_ptr_t alloc_ptr_i,
-    input logic alloc_prev_valid_i,
-    input ic_ptr_t alloc_prev_ptr_i,
-    output logic alloc_duplicate_o,
-    output logic alloc_ok_o,
-    output logic alloc_retry_o,  // a planned way is pinned, wait for another slot
-    output uc_way_t [UC_MAX_LINES-1:0] alloc_way_o,
+    input  logic                          alloc_valid_i,
+    input  uc_key_t                       alloc_key_i,
+    input  logic                          alloc_carry_in_i,
+    input  logic    [UC_LINE_COUNT_W-1:0] alloc_lines_i,
+    input  logic                          alloc_carry_out_i,
+    input  logic    [               15:0] alloc_carry_bits_i,
+    input  ic_ptr_t                       alloc_ptr_i,
+    input  logic                          alloc_prev_valid_i,
+    input  ic_ptr_t                       alloc_prev_ptr_i,
+    output logic                          alloc_duplicate_o,
+    output logic                          alloc_ok_o,
+    output uc_way_t [   UC_MAX_LINES-1:0] alloc_way_o,
 
     // TAG COMMIT
     input  logic commit_i,
@@ -57,6 +58,7 @@ module tk_uop_cache_tags
   localparam int unsigned TAG_W = VA_WINDOW_W - SET_W;
   localparam int unsigned MAX_LINES = (WAYS < UC_MAX_LINES) ? WAYS : UC_MAX_LINES;
   localparam int unsigned WAY_COUNT_W = $clog2(WAYS + UC_MAX_LINES + 1);
+  localparam int unsigned PINS = UC_READ_DEPTH + 2;
 
   typedef logic [SET_W-1:0] set_t;
   typedef logic [WAY_W-1:0] way_index_t;
@@ -336,7 +338,6 @@ module tk_uop_cache_tags
   way_mask_t chosen;
   way_mask_t [UC_MAX_LINES-1:0] line_pick;
   logic plan_found_q;
-  logic alloc_pin_conflict;
   way_mask_t plan_victims_q;
   way_mask_t plan_chosen_q;
   way_mask_t [UC_MAX_LINES-1:0] plan_pick_q;
@@ -362,17 +363,23 @@ module tk_uop_cache_tags
   // the slot that follows.
   assign plan_valid_row  = alloc_valid_row & ~invalidate[alloc_set];
 
-  // Pinned ways of the queued reads. A read that enters the queue after the
-  // plan is caught by the same check in the slot, and the build then waits
-  // for the next slot.
+  // Pinned ways of queued reads, and of reads entering this cycle
   always_comb begin
     pinned = '0;
-    for (int unsigned q = 0; q < UC_READ_DEPTH; q++) begin
+    for (int unsigned q = 0; q < PINS; q++) begin
       for (int unsigned k = 0; k < UC_MAX_LINES; k++) begin
         for (int unsigned w = 0; w < WAYS; w++) begin
-          if (pin_valid_i[q] && pin_i[q].set == uc_set_t'(alloc_set) &&
-              line_count_t'(k) < pin_i[q].lines && pin_i[q].way[k] == uc_way_t'(w)) begin
-            pinned[w] = 1'b1;
+          if (q < UC_READ_DEPTH) begin
+            if (pin_valid_i[q] && pin_i[q].set == uc_set_t'(alloc_set) &&
+                line_count_t'(k) < pin_i[q].lines && pin_i[q].way[k] == uc_way_t'(w)) begin
+              pinned[w] = 1'b1;
+            end
+          end else begin
+            if (read_valid_i[q-UC_READ_DEPTH] && read_i[q-UC_READ_DEPTH].set == uc_set_t'(alloc_set)
+                && line_count_t'(k) < read_i[q-UC_READ_DEPTH].lines &&
+                read_i[q-UC_READ_DEPTH].way[k] == uc_way_t'(w)) begin
+              pinned[w] = 1'b1;
+            end
           end
         end
       end
@@ -474,9 +481,7 @@ module tk_uop_cache_tags
   end
 
   assign alloc_duplicate_o = |duplicate;
-  assign alloc_pin_conflict = |((plan_chosen_q | plan_victims_q) & pinned);
-  assign alloc_retry_o = alloc_pin_conflict && !alloc_duplicate_o;
-  assign alloc_ok_o = plan_found_q && !alloc_duplicate_o && !alloc_pin_conflict;
+  assign alloc_ok_o = plan_found_q && !alloc_duplicate_o;
   assign alloc_fire = alloc_valid_i && alloc_ok_o;
 
   for (genvar k = 0; k < UC_MAX_LINES; k++) begin : g_alloc_way
@@ -629,7 +634,7 @@ module tk_uop_cache_tags
   `TK_ASSERT(LookupHitLines, lookup_hit_o[0] |-> hit_lines_legal)
 
   // Allocation
-  `TK_ASSERT(AllocNotPinned, alloc_fire |-> ((plan_chosen_q | plan_victims_q) & pinned) == '0)
+  `TK_ASSERT(AllocNotPinned, alloc_fire |-> (plan_chosen_q & pinned) == '0)
   `TK_ASSERT(AllocChosenFree,
              alloc_fire |-> (plan_chosen_q & alloc_valid_row & ~plan_victims_q) == '0)
   `TK_ASSERT(AllocLines,
