@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before any RTL by reading only the requirements and
 the plan. Each row below is a case that broke the plan, the fix that was
 taken, and the test or run that shows the fix. A second reading of the plan
-later found cases S1 to S5. Rows whose unit is not built yet say so, and
-their tests are in the test plan for that unit.
+later found cases S1 to S5. Rows R13 to R16 come from the review of the
+change to two blocks per cycle on the legacy path. Rows whose unit is not
+built yet say so, and their tests are in the test plan for that unit.
 
 .. list-table::
    :header-rows: 1
@@ -67,7 +68,7 @@ their tests are in the test plan for that unit.
        and the data is not.
      - data corruption
      - Gate only with no fill outstanding; enables rise for every fill write.
-     - not built yet (path controller gating); ``make model`` checks the
+     - ``make test`` case ``power_fill_sleep``; ``make model`` checks the
        rule and ``make model-faults`` finds it broken
    * - R8
      - Reset with a fill outstanding and a snoop unacked. L2 waits for the
@@ -96,9 +97,9 @@ their tests are in the test plan for that unit.
      - timing failure
      - The FTQ presents its two oldest blocks from registers; the miss is
        registered before the enables rise.
-     - ``tk_ftq`` drives its issued block straight from the presentation
-       registers, with no logic after them; the wake timing and its timing
-       run come with the path controller and ``make synth``, not built yet
+     - ``make test`` cases ``power_miss_bound`` and ``power_long_streak``
+       (1 + WAKE_CYCLES cycles, at most 4); ``make synth`` still fails
+       other paths behind U1 (README known issues)
    * - R12
      - An upset in the tag of the way holding L hides L from a snoop, which
        acks while an entry still points at that way.
@@ -139,4 +140,34 @@ their tests are in the test plan for that unit.
      - target miss
      - The bank follows the way; a first line prefers its parity bank and
        reads that meet in one bank are serialized.
-     - not built yet (micro-op cache)
+     - ``make test-uop-cache`` bank tests; no top-level 160-window run yet
+   * - R13
+     - A 6-instruction and a 1-instruction block of one loop arrive as a pair,
+       but a decode group holds two blocks, so 3.5 per cycle.
+     - target miss
+     - An instruction queue at P; X takes five from its head whatever blocks
+       they belong to.
+     - not built yet (legacy path at two blocks per cycle)
+   * - R14
+     - The same loop with its window boundary on a line boundary pairs
+       nothing.
+     - target miss
+     - Tags banked by set parity and data by half line, so every
+       fall-through into the next line pairs.
+     - not built yet (legacy path at two blocks per cycle)
+   * - R15
+     - A tight loop taken to halfword 0 of its own window, with a dangling
+       32-bit first half at halfword 15 after it, gives the second block of a
+       pair a false carry.
+     - data corruption
+     - The second block's carry-in is set only when the first is not taken
+       and ends on a dangling first halfword.
+     - not built yet (legacy path at two blocks per cycle)
+   * - R16
+     - In a rotated loop every legacy pair is (Q, P), and P, the taken target
+       the probe checks, is never probed or is delivered twice.
+     - duplicated micro-ops, target miss
+     - Every block passes U1 before its path is chosen, and only blocks that
+       U1 sent to the legacy path form pairs.
+     - every block passes U1 today (``tk_path_ctrl``); pairs are not built
+       yet
