@@ -244,11 +244,10 @@ none and ends at halfword 15.
 The build then asks for its write slot. In the granted cycle it compares its
 key with the set's valid tags and drops a duplicate, allocates its ways
 (invalid ways first, never a pinned way, at most ``min(3, WAYS)`` ways for
-entries of one window) and invalidates the victims' whole entries. The ways
-are planned in the cycle before from the registered read queue, so a way that
-a read queued in that cycle pins is found only at the grant. The build then
-keeps its request and allocates in a later slot rather than being dropped. It
-writes its lines one per cycle and sets the tags valid in the cycle after the
+entries of one window, counted by VA window) and invalidates the victims'
+whole entries. The ways are planned in the cycle before the request, on the
+set as that cycle's invalidations leave it. A build that finds no way it may
+take is dropped and counted as an abort. It writes its lines one per cycle and sets the tags valid in the cycle after the
 last write. An invalidation that hits the build's pointers or ASID in any of
 these cycles cancels it. The build aborts on any micro-op with an exception
 (the partial marker included),
