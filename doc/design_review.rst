@@ -5,7 +5,9 @@ The plan was reviewed before any RTL by reading only the requirements and
 the plan. Each row below is a case that broke the plan, the fix that was
 taken, and the test or run that shows the fix. A second reading of the plan
 later found cases S1 to S5. Rows R13 to R16 come from the review of the
-change to two blocks per cycle on the legacy path. Rows whose unit is not
+change to two blocks per cycle on the legacy path. Rows C1 to C4 come from a
+review of the changes made while the micro-op cache was built (the dangling
+halfword held in the tag flops, the taken flag, data banks without parity). Rows whose unit is not
 built yet say so, and their tests are in the test plan for that unit.
 
 .. list-table::
@@ -171,3 +173,37 @@ built yet say so, and their tests are in the test plan for that unit.
        U1 sent to the legacy path form pairs.
      - every block passes U1 today (``tk_path_ctrl``); pairs are not built
        yet
+   * - C1
+     - Entry A (not taken, dangling halfword in line L) hits and U1 holds its
+       halfword and L's pointer. Before the next block B reaches U1, L is
+       evicted and refilled with another line. B goes to the legacy path
+       with the stale pointer and is built pointing at a way that no longer
+       holds L, so a later snoop of L misses B's entry.
+     - data corruption
+     - Give U1's carry register a not-to-build bit that every eviction notice
+       naming its pointer and every sfence.vma of its ASID set, and carry it
+       into B's in-flight row. Not fixed yet (README known issues).
+     - none yet
+   * - C2
+     - When block 0 goes to the legacy path, block 1 waits, and one block per
+       cycle issues to I1, so the legacy path stays at one block per cycle.
+     - target miss (3.6)
+     - The legacy path at two blocks per cycle, with R13 to R16.
+     - not built yet (``make test`` prints legacy IPC per kernel)
+   * - C3
+     - An upset in a micro-op cache data row delivers a wrong micro-op on
+       every hit, and nothing records it.
+     - data corruption (single-event upset)
+     - Parity per micro-op beside each bank, checked at U3, with invalidation
+       of the entry and a resync. Not built: the specification states that
+       the banks carry no parity, and the harness injects upsets only into
+       the instruction cache (README known issues).
+     - none
+   * - C4
+     - The specification keeps a taken block off an entry with a dangling
+       halfword, but the microarchitecture's hit rule left that out, so the
+       partial marker could be lost.
+     - data corruption
+     - The hit rule states the exception; the RTL follows the specification.
+     - ``make test-uop-cache`` test ``taken_flag_key`` and ``make test`` case
+       ``uoc_empty_block``

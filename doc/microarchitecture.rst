@@ -206,7 +206,8 @@ Micro-op cache
   and the inclusion pointers (icache set and way, and for a carry-in entry
   whose straddler began in another line, that line's set and way).
 - A lookup hits on a valid head way whose key and carry-in match and whose
-  lines are all valid.
+  lines are all valid, except that a taken block never hits an entry with
+  its carry-out set. The taken flag is not stored.
 - Every invalidation takes one cycle and removes whole entries: an eviction
   notice by pointer, sfence.vma by ASID or all, fence.i by flash clear, and
   the victim of an allocation.
