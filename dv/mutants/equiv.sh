@@ -8,7 +8,7 @@ id=$1
 IFS=$'\t' read -r _ unit file line class old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$here/mutants.tsv")
 [[ -n ${file:-} ]] || { echo "equiv: no row $id" >&2; exit 1; }
 
-dir=$root/build/mutants/equiv/$id
+dir=${MUTANT_BUILD:-$root/${BUILD:-build}/mutants}/equiv/$id
 rm -rf "$dir"
 mkdir -p "$dir"
 cd "$dir"
@@ -16,10 +16,8 @@ cp "$root"/rtl/tk_pkg.sv "$root"/rtl/tk_isa_pkg.sv "$root"/rtl/tk_assert.svh .
 cp "$root/$file" gold.sv
 
 # The line is found by its text, as the mutant runs find it
-at=$(OLD="$old" awk -v want="$line" '
-  { text = $0; gsub(/^[ ]+|[ ]+$/, "", text) }
-  text == ENVIRON["OLD"] { d = FNR - want; if (d < 0) d = -d; if (!best || d < bestd) { best = FNR; bestd = d } }
-  END { print best + 0 }' gold.sv)
+source "$here/place.sh"
+at=$(locate gold.sv "$old" "$line" $(drawn_place "$id" "$file" "$line" "$old"))
 ((at > 0)) || { echo "equiv: line of $id is gone" >&2; exit 1; }
 NEW="$new" awk -v at="$at" 'FNR == at { match($0, /^[ ]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
   gold.sv >gate.sv

@@ -7,12 +7,13 @@ table=$here/mutants.tsv
 units_file=$here/ci_units.txt
 waivers=$here/waivers.tsv
 equivalent=$here/equivalent.tsv
-out=${MUTANT_BUILD:-$root/build/mutants}
+out=${MUTANT_BUILD:-$root/${BUILD:-build}/mutants}
 limit=${MUTANT_TIMEOUT:-900}
 build_limit=${MUTANT_BUILD_TIMEOUT:-3600}
 jobs=${JOBS:-$(nproc)}
 seed=${SEED:-11}
 base=$out/base
+export MUTANT_BUILD=$out
 unset MAKEFLAGS MFLAGS MAKELEVEL BUILD VERILATOR
 
 # Paths inside a copy, as dv/tests.mk and dv/aligner/aligner.mk name them
@@ -20,6 +21,7 @@ unset MAKEFLAGS MFLAGS MAKELEVEL BUILD VERILATOR
 HARNESS=build/tk_harness
 RUNS=build/harness/runs
 ALIGNER=build/aligner/Vtb_aligner
+UOP_CACHE=build/uop_cache/32x8/Vtb_uop_cache
 
 # Check lines: a harness or model mismatch (including the cycle watchdog) and
 # an RTL or Verilator assertion
@@ -32,11 +34,13 @@ field() {
 }
 
 # Every test column names one test: a top-level run of dv/tests.mk
-# (kernel-crc32, test-fence_i) or one aligner test (aligner:NAME).
+# (kernel-crc32, test-fence_i), one aligner test (aligner:NAME) or one test
+# of the micro-op cache testbench at its shipped size (uop_cache:NAME).
 kind() {
   case $1 in
     aligner:?*) echo aligner ;;
-    test-top | test-aligner | test | '') echo suite ;;
+    uop_cache:?*) echo uop_cache ;;
+    test-top | test-aligner | test-uop-cache | test | '') echo suite ;;
     *) echo top ;;
   esac
 }
@@ -45,6 +49,7 @@ kind() {
 bench() {
   case $1 in
     aligner:* | test-aligner) echo aligner ;;
+    uop_cache:* | test-uop-cache) echo uop_cache ;;
     *) echo top ;;
   esac
 }
@@ -64,14 +69,8 @@ copy_base() {
   [[ ! -d $base/build/harness/cases ]] || cp -a "$base/build/harness/cases" "$1/build/harness/"
 }
 
-# The line is found by its text, at the place nearest the drawn line number.
-locate() {
-  [[ -f $1 ]] || { echo 0; return; }
-  OLD="$2" awk -v want="$3" '
-    { text = $0; gsub(/^[ ]+|[ ]+$/, "", text) }
-    text == ENVIRON["OLD"] { d = FNR - want; if (d < 0) d = -d; if (!best || d < bestd) { best = FNR; bestd = d } }
-    END { print best + 0 }' "$1"
-}
+# Finding a row's line again
+source "$here/place.sh"
 
 apply() {
   NEW="$3" awk -v at="$2" 'FNR == at { match($0, /^[ ]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
@@ -123,6 +122,28 @@ judge_aligner() {
   fi
 }
 
+# The micro-op cache testbench runs the tests whose names hold NAME, and the
+# row is judged by the result line of NAME itself. A result of FAIL with no
+# check line of its own is an error, such as the testbench's cycle limit.
+judge_uop_cache() {
+  local log=$1 code=$2 name=$3 line
+  if line=$(grep -m1 -E "^$name +(pass|FAIL)( |$)" "$log"); then
+    if [[ $line =~ ^$name\ +pass ]]; then
+      echo "survived	passed"
+    elif line=$(grep -m1 -E "^FAIL $name cycle [0-9]+: " "$log"); then
+      echo "killed	$line"
+    else
+      echo "error	$name failed with no check line"
+    fi
+  elif line=$(grep -m1 -E "$ASSERTION" "$log"); then
+    echo "killed	$line"
+  elif [[ $code == 124 ]]; then
+    echo "timeout	no result after $limit s"
+  else
+    echo "error	exit $code: $(tail -1 "$log")"
+  fi
+}
+
 # Runs one test in a copy whose build is done, and judges it
 run_test() {
   local dir=$1 test=$2 log code=0
@@ -143,6 +164,11 @@ run_test() {
       timeout "$limit" "$dir/$ALIGNER" --seed "$seed" >"$log" 2>&1 || code=$?
       judge_aligner "$log" "$code" "${test#aligner:}"
       ;;
+    uop_cache)
+      log=$dir/build/uop_cache/run.log
+      timeout "$limit" "$dir/$UOP_CACHE" --seed "$seed" --only "${test#uop_cache:}" >"$log" 2>&1 || code=$?
+      judge_uop_cache "$log" "$code" "${test#uop_cache:}"
+      ;;
     *)
       echo "error	$test names a suite, not one test"
       ;;
@@ -160,6 +186,7 @@ build_target() {
       ;;
     *,top) echo "$HARNESS" ;;
     *,aligner) echo "$ALIGNER" ;;
+    *,uop_cache) echo "$UOP_CACHE" ;;
   esac
 }
 
@@ -174,7 +201,7 @@ prepare() {
   new=$(field "$id" 7)
   test=$(field "$id" 8)
   copy_base "$dir"
-  at=$(locate "$dir/$file" "$old" "$line")
+  at=$(locate "$dir/$file" "$old" "$line" $(drawn_place "$id" "$file" "$line" "$old"))
   echo "$at" >"$dir.line"
   if ((at == 0)); then
     echo "gone	the drawn line is not in $file"
@@ -224,6 +251,11 @@ if [[ ${1:-} == --survey-one ]]; then
     timeout "$limit" "$dir/$ALIGNER" --seed "$seed" >"$dir/build/aligner/run.log" 2>&1 || true
     for name in $(cat "$base/aligner.order"); do
       printf '%s\taligner:%s\t%s\n' "$id" "$name" "$(judge_aligner "$dir/build/aligner/run.log" 1 "$name")" >>"$dir.tsv"
+    done
+  elif [[ $(bench "$test") == uop_cache ]]; then
+    timeout "$limit" "$dir/$UOP_CACHE" --seed "$seed" >"$dir/build/uop_cache/run.log" 2>&1 || true
+    for name in $(cat "$base/uop_cache.order"); do
+      printf '%s\tuop_cache:%s\t%s\n' "$id" "$name" "$(judge_uop_cache "$dir/build/uop_cache/run.log" 1 "$name")" >>"$dir.tsv"
     done
   else
     make -C "$dir" --no-print-directory -k harness-runs SEED="$seed" JOBS=1 >"$dir/runs.log" 2>&1 || true
@@ -288,6 +320,11 @@ if [[ $targets == *"$ALIGNER"* ]]; then
   "$base/$ALIGNER" --seed "$seed" >"$base/build/aligner/run.log" 2>&1 || true
   awk '$2 == "pass" || $2 == "FAIL" { print $1 }' "$base/build/aligner/run.log" >"$base/aligner.order"
 fi
+: >"$base/uop_cache.order"
+if ((survey)) && [[ $targets == *"$UOP_CACHE"* ]]; then
+  "$base/$UOP_CACHE" --seed "$seed" >"$base/build/uop_cache/run.log" 2>&1 || true
+  awk '$2 == "pass" || $2 == "FAIL" { print $1 }' "$base/build/uop_cache/run.log" >"$base/uop_cache.order"
+fi
 
 bad=0
 if ((survey)); then
@@ -299,6 +336,10 @@ if ((survey)); then
   fi
   if [[ $targets == *"$ALIGNER"* ]] && grep -q FAIL "$base/build/aligner/run.log"; then
     echo "mutants: the aligner testbench fails without a mutant" >&2
+    bad=1
+  fi
+  if [[ $targets == *"$UOP_CACHE"* ]] && grep -q FAIL "$base/build/uop_cache/run.log"; then
+    echo "mutants: the micro-op cache testbench fails without a mutant" >&2
     bad=1
   fi
 else
@@ -316,6 +357,9 @@ else
         ;;
       aligner)
         verdict=$(judge_aligner "$base/build/aligner/run.log" 0 "${test#aligner:}")
+        ;;
+      uop_cache)
+        verdict=$(run_test "$base" "$test")
         ;;
     esac
     if [[ ${verdict%%	*} != survived ]]; then
