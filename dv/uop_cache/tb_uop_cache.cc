@@ -1543,7 +1543,8 @@ void test_lookup_key_fields(Context& context) {
   items.push_back(probe_item(with(key, [](Key& k) { k.end = 6; }), Tri::kNo));
   items.push_back(probe_item(with(key, [](Key& k) { k.end = 8; }), Tri::kNo));
   items.push_back(probe_item(with(key, [](Key& k) { k.carry = true; }), Tri::kNo));
-  items.push_back(probe_item(with(key, [](Key& k) { k.taken = false; }), Tri::kNo));
+  // An entry with no dangling halfword serves the block taken or not
+  items.push_back(probe_item(with(key, [](Key& k) { k.taken = false; }), Tri::kYes));
   items.push_back(probe_item(with(key, [](Key& k) { k.window ^= uint64_t(1) << 33; }), Tri::kNo));
   build(items, other);
   items.push_back(probe_item(key, Tri::kYes));
@@ -2182,7 +2183,7 @@ void test_taken_key(Context& context) {
   Block dangling = make_block(w, 4, 15, false);  // five micro-ops and a dangling halfword
   Block partial = make_block(w, 4, 15, true);    // the same with a partial marker
   Block fallthrough = make_block(w2, 8, 15, false);
-  Block taken = make_block(w2, 8, 15, true);     // same micro-ops, other key
+  Block taken = make_block(w2, 8, 15, true);     // same micro-ops, served by one entry
   auto counts = std::make_shared<Counts>();
   std::vector<Item> items;
   build(items, dangling);
@@ -2194,7 +2195,7 @@ void test_taken_key(Context& context) {
   items.push_back(snapshot(counts));
   build(items, fallthrough);
   build(items, taken);
-  items.push_back(expect_counts(counts, 2, 0, 0, "blocks that differ only in the taken flag"));
+  items.push_back(expect_counts(counts, 1, 1, 1, "blocks that differ only in the taken flag"));
   items.push_back(probe_item(fallthrough.key(), Tri::kYes));
   items.push_back(probe_item(taken.key(), Tri::kYes));
   deliver(items, fallthrough);

@@ -158,13 +158,14 @@ void Model::set_uoc_en(bool enable) {
 Expect Model::lookup(const Key& key) const {
   Expect expect;
   auto found = entries_.find(key);
+  if (found != entries_.end() && key.taken && found->second.carry_out) return expect;
   if (found != entries_.end()) {
     expect.hit = found->second.sure ? Tri::kYes : Tri::kMaybe;
     expect.entry = found->second;
     return expect;
   }
   auto dying = dying_.find(key);
-  if (dying != dying_.end()) {
+  if (dying != dying_.end() && !(key.taken && dying->second.carry_out)) {
     expect.hit = Tri::kMaybe;
     expect.entry = dying->second;
     return expect;
@@ -179,6 +180,7 @@ Expect Model::lookup(const Key& key) const {
 void Model::lookup_result(const Key& key, bool hit) {
   auto found = entries_.find(key);
   if (found == entries_.end() || found->second.sure) return;
+  if (key.taken && found->second.carry_out) return;
   if (hit) {
     found->second.sure = true;
   } else {

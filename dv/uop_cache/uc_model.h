@@ -69,7 +69,10 @@ struct Key {
   bool taken = false;
   bool carry = false;
 
-  auto tie() const { return std::tie(window, asid, xlate, start, end, taken, carry); }
+  // The taken flag is no part of an entry's identity: a taken block matches
+  // the entry of the same block not taken unless that entry ends on a
+  // dangling halfword (see Model::lookup).
+  auto tie() const { return std::tie(window, asid, xlate, start, end, carry); }
   bool operator<(const Key& other) const { return tie() < other.tie(); }
   bool operator==(const Key& other) const { return tie() == other.tie(); }
   std::string str() const;
