@@ -207,7 +207,6 @@ module tk_ftq
   logic [SLOTS-1:0] slot_valid_q;
   logic [SLOTS-1:0] slot_valid_d;
   logic [SLOTS-1:0] read_avail;
-  logic [SLOTS-1:0] read_take;
   seq_t [SLOTS-1:0] read_seq;
   index_t [SLOTS-1:0] read_index;
   block_t [SLOTS-1:0] read_block;
@@ -218,9 +217,18 @@ module tk_ftq
   logic [SLOTS-1:0] read_legacy_only;
   va_window_t [BKPT_COUNT-1:0] bkpt_next_window;
   logic [SLOTS-1:0] take;
-  logic [SLOTS-1:0] kept;
   logic stop_q;  // a faulted block was presented
   logic stop_d;
+
+  // REFILL OUTCOMES
+  localparam int unsigned OUTCOMES = SLOTS + 1;  // U1 takes none, one or both slots
+
+  logic [OUTCOMES-1:0][SLOTS-1:0] outcome_kept;
+  logic [OUTCOMES-1:0][SLOTS-1:0] outcome_read;
+  logic [OUTCOMES-1:0][SLOTS-1:0] outcome_valid;
+  fetch_t outcome_slot[OUTCOMES][SLOTS];
+  seq_t [OUTCOMES-1:0] outcome_present;
+  logic [OUTCOMES-1:0] outcome_stop;
 
   // DELIVERY AND RESYNC
   logic deliver_live;
@@ -541,28 +549,57 @@ module tk_ftq
   assign present_o[1] = slot_q[1];
   assign next_seq_o = tail_q;
   assign take = present_take_i & slot_valid_q;
-  assign kept = slot_valid_q & ~take;
 
-  always_comb begin
-    slot_d       = slot_q;
-    slot_valid_d = slot_valid_q;
-    read_take    = '0;
-    if (kept == 2'b01 || kept == 2'b10) begin
-      slot_d[0]       = kept[0] ? slot_q[0] : slot_q[1];
-      slot_valid_d[0] = 1'b1;
-      slot_d[1]       = read_fetch[0];
-      slot_valid_d[1] = read_avail[0];
-      read_take       = {1'b0, read_avail[0]};
-    end else if (kept == 2'b00) begin
-      slot_d[0]       = read_fetch[0];
-      slot_valid_d[0] = read_avail[0];
-      slot_d[1]       = read_fetch[1];
-      slot_valid_d[1] = read_avail[1];
-      read_take       = read_avail;
+  // Every refill U1 can ask for is formed from flops, and U1's take only
+  // selects one of them. Outcome n is the refill after the n oldest slots
+  // were taken.
+  for (genvar n = 0; n < OUTCOMES; n++) begin : g_outcome
+    localparam logic [SLOTS-1:0] TAKEN_MASK = SLOTS'((1 << n) - 1);
+
+    assign outcome_kept[n] = slot_valid_q & ~TAKEN_MASK;
+
+    always_comb begin
+      outcome_slot[n]  = slot_q;
+      outcome_valid[n] = slot_valid_q;
+      outcome_read[n]  = '0;
+      if (outcome_kept[n] == 2'b01 || outcome_kept[n] == 2'b10) begin
+        outcome_slot[n][0]  = outcome_kept[n][0] ? slot_q[0] : slot_q[1];
+        outcome_valid[n][0] = 1'b1;
+        outcome_slot[n][1]  = read_fetch[0];
+        outcome_valid[n][1] = read_avail[0];
+        outcome_read[n]     = {1'b0, read_avail[0]};
+      end else if (outcome_kept[n] == 2'b00) begin
+        outcome_slot[n][0]  = read_fetch[0];
+        outcome_valid[n][0] = read_avail[0];
+        outcome_slot[n][1]  = read_fetch[1];
+        outcome_valid[n][1] = read_avail[1];
+        outcome_read[n]     = read_avail;
+      end
     end
 
-    present_d = present_q + seq_t'(read_take[0]) + seq_t'(read_take[1]);
-    stop_d    = stop_q | (|(read_take & read_faulted));
+    assign outcome_present[n] = present_q + seq_t'(outcome_read[n][0]) + seq_t'(outcome_read[n][1]);
+    assign outcome_stop[n] = stop_q | (|(outcome_read[n] & read_faulted));
+  end
+
+  // TAKE SELECT
+  always_comb begin
+    if (take[1]) begin
+      slot_d       = outcome_slot[2];
+      slot_valid_d = outcome_valid[2];
+      present_d    = outcome_present[2];
+      stop_d       = outcome_stop[2];
+    end else if (take[0]) begin
+      slot_d       = outcome_slot[1];
+      slot_valid_d = outcome_valid[1];
+      present_d    = outcome_present[1];
+      stop_d       = outcome_stop[1];
+    end else begin
+      slot_d       = outcome_slot[0];
+      slot_valid_d = outcome_valid[0];
+      present_d    = outcome_present[0];
+      stop_d       = outcome_stop[0];
+    end
+
     if (flush_i) begin
       slot_valid_d = '0;
       present_d    = tail_q;
