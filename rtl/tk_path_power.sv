@@ -186,7 +186,14 @@ module tk_path_power
   // A LIMIT of 0 turns the watchdog off. A FORCE of 0 makes a trip resync
   // without forcing legacy mode. Sends made while the resync request waits
   // are flushed by it, so only later sends count against FORCE.
+  //
+  // FORCE counts a registered copy of the send, because the send is U1's
+  // late decision. A send in a trip cycle is left out of the copy. The last
+  // counted send ends the forced mode in the cycle after it was made, from
+  // flops, so that exactly FORCE blocks are forced.
   logic   watch_en;
+  logic   force_send_q;
+  logic   force_last_q;  // one block left to force
   logic   stalled;
   logic   trip;
   stall_t stall_q;
@@ -216,7 +223,7 @@ module tk_path_power
     force_left_d = force_left_q;
     if (trip) begin
       force_left_d = wdog_force_i;
-    end else if (legacy_send_i && !resync_q && force_left_q != '0) begin
+    end else if (force_send_q && force_left_q != '0) begin
       force_left_d = force_left_q - force_t'(1);
     end
   end
@@ -225,18 +232,22 @@ module tk_path_power
     if (!rst_ni) begin
       stall_q      <= '0;
       resync_q     <= 1'b0;
+      force_send_q <= 1'b0;
+      force_last_q <= 1'b0;
       force_left_q <= '0;
       forced_q     <= 1'b0;
     end else begin
       stall_q      <= stall_d;
       resync_q     <= resync_d;
+      force_send_q <= legacy_send_i && !resync_q && !trip;
+      force_last_q <= force_left_d == force_t'(1);
       force_left_q <= force_left_d;
       forced_q     <= force_left_d != '0;
     end
   end
 
   assign wdog_resync_o = resync_q;
-  assign forced_o      = forced_q;
+  assign forced_o      = forced_q && !(force_send_q && force_last_q);
   assign wdog_trip_o   = trip;
 
   // ASSERTIONS
@@ -269,7 +280,11 @@ module tk_path_power
   `TK_ASSERT(trip_requests_a, wdog_trip_o |=> wdog_resync_o)
   `TK_ASSERT(trip_pulse_a, wdog_trip_o |=> !wdog_trip_o)
   `TK_ASSERT(no_trip_when_off_a, (wdog_limit_i == '0) |-> !wdog_trip_o)
-  `TK_ASSERT(forced_matches_count_a, forced_o == (force_left_q != '0))
+  `TK_ASSERT(forced_matches_count_a, forced_q == (force_left_q != '0))
+  `TK_ASSERT(force_last_matches_count_a, force_last_q == (force_left_q == force_t'(1)))
+  `TK_ASSERT(force_counts_send_a,
+             force_send_q && force_left_q != '0 && !trip |=> force_left_q == $past(force_left_q)
+             - force_t'(1))
 
   `TK_ASSERT_KNOWN(enables_known_a, {ic_data_en_o, legacy_en_o, i1_allow_o, wake_first_o, gated_o})
   `TK_ASSERT_KNOWN(watchdog_known_a, {wdog_resync_o, forced_o, wdog_trip_o})
