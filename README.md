@@ -119,14 +119,14 @@ ten worst paths and the cell count and area, and fails on negative slack.
 
 | design | worst setup slack | cells | area |
 |---|---|---|---|
-| full front end with the micro-op cache | -1,726.0 ps | 344,088 | 84,883 um2 |
+| full front end with the micro-op cache | -1,939.8 ps | 343,862 | 84,790 um2 |
 | legacy front end, before the micro-op cache joined the top level | +42.8 ps | 123,534 | 44,086 um2 |
 
 The full design's area includes 35,087 um2 of macros (eight 256x256 and
 twelve 256x32 for the instruction cache, twenty-six 128x64 for the micro-op
-cache data). Every failing path of the full design starts in the micro-op
-cache or runs into it through U1 (see the known issues). In a trial run with
-the micro-op cache tags and reuse filter held as black boxes, the rest of the
+cache data). Every failing path of the full design ends in the micro-op
+cache (see the known issues). In a trial run with the micro-op cache tags
+and reuse filter held as black boxes, the rest of the
 full design missed by 24.6 ps, in the aligner's group formation, and every
 other unit met the clock. On the legacy front end the worst paths are the
 64-bit event counters. The decoder's first stage, which was the worst path
@@ -168,15 +168,18 @@ spare.
 - The harness cannot see which blocks read a snooped line before the
   invalidation, and lets off every block of a line that L2 is asked for
   again after the snoop (see doc/test_plan.rst).
-- `make synth` misses the 425 MHz clock by 1,726.0 ps (worst setup slack,
-  the best figure of the full design so far, down from 2,679.6 ps). The
-  failing paths run from the FTQ slots through the U1 tag compare and the
-  path choice into the micro-op cache's allocation plan (the pin check, the
-  window budget and the way choice), about 85 cells deep. In a trial run
-  with the allocation paths cut, the reuse filter update behind U1 still
-  missed by 117.6 ps. Synthesis relaxes every other path of the design while
-  one misses by this much, so the misses elsewhere are only known from such
-  trial runs.
+- `make synth` misses the 425 MHz clock by 1,939.8 ps (worst setup slack).
+  The build slot grant and the legacy block report now come from flops, and
+  no path from the FTQ slots through U1 is among the 2,000 worst endpoints,
+  where there were 38 before (the build's candidate flags, the FORCE count).
+  The worst paths run from the sfence.vma inputs into the micro-op cache's
+  allocation plan (the victim, found and chosen flags of the tags), about 85
+  cells deep, and the rest of the 2,000 worst come from the redirect input
+  into the tags and the build buffer (about -500 ps). The tree before
+  these changes measured -1,735.8 ps at the same endpoints, from
+  sfence_valid_i, in logic these changes do not touch. Synthesis relaxes every
+  other path while one misses by this much, so the misses elsewhere are only
+  known from trial runs.
 - `make coverage`, `make formal` and `make pnr` are not built yet and fail
   when run.
 - Counter wrap-around is not tested.
