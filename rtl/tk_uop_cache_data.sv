@@ -37,6 +37,7 @@ module tk_uop_cache_data
 
   localparam int unsigned BANKS = 2;
   localparam int unsigned READS = BANKS;  // lines read per cycle
+  localparam int unsigned PACKER_ENTRIES = 30;
   localparam int unsigned WAYS_PER_BANK = (WAYS + 1) / 2;
   localparam int unsigned ROWS = SETS * WAYS_PER_BANK;
   localparam int unsigned ROW_W = $clog2(ROWS);
@@ -290,7 +291,11 @@ module tk_uop_cache_data
   end
 
   // U4 PACKER
-  tk_uop_cache_packer u_packer (
+  // Lines land two edges after their read and are counted at six micro-ops
+  // until then, so the buffer holds two cycles of reads beside a group.
+  tk_uop_cache_packer #(
+      .ENTRIES(PACKER_ENTRIES)
+  ) u_packer (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .flush_i         (flush_i),
