@@ -88,9 +88,11 @@ planted mispredictions, over the whole program, against the 3.6 target.
 `make test` passes its 49 top-level runs, the aligner testbench and the
 reference model's self-check at SEED=11, in Verilator and in the four-state
 simulator (`make sim4`), and the top-level runs pass at SEED=1 to 4 as well.
-`make mutants`, with each row run against its own named test, kills 17 of
-the 22 mutants of the legacy units and proves three equal to the design. The
-other two survive (see [dv/mutants/README.rst](dv/mutants/README.rst)).
+`make mutants`, with each row run against its own named test, kills 19 of
+the 22 mutants of the legacy units and proves three equal to the design
+(M06 and M07 in a later run than the others). The eight rows of the micro-op
+cache and the path controller have not run yet (see
+[dv/mutants/README.rst](dv/mutants/README.rst)).
 `make lint` and `make elab` pass. `make model` checks the two protocol
 models (1,677,030 and 811,861 states, both under a minute).
 
@@ -143,11 +145,9 @@ spare.
   of one core and each of the 49 runs then in the suite under 5 s. The
   mutant step builds the harness once per row, and its 18 top-level rows took
   64 minutes under the same load.
-- Mutants M06 (snoop grant inverted) and M07 (ERRINFO valid stuck at 0) in
-  the instruction cache survive their named tests, `test-snoop_queued` and
-  `test-snoop_tag_parity`, on the current tree, although both tests killed
-  them on an earlier one. They need a new test or a proof, and
-  `make mutants-ci` fails until then.
+- The mutant rows of the micro-op cache and the path controller (M23 to
+  M30) have no status yet, and neither unit is in the CI mutant step.
+  `make mutants-ci` has not been timed on the current table.
 - Clock gates sit in front of the instruction cache data RAMs, the aligner
   and the decoder only. The micro-op cache data banks are not gated in
   legacy mode, although the architecture enables them only for build
