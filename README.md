@@ -88,9 +88,10 @@ planted mispredictions, over the whole program, against the 3.6 target.
 `make test` passes its 49 top-level runs, the aligner testbench and the
 reference model's self-check at SEED=11, in Verilator and in the four-state
 simulator (`make sim4`), and the top-level runs pass at SEED=1 to 4 as well.
-`make mutants`, with each row run against its own named test, kills 19 of
-the 22 mutants of the legacy units and proves three equal to the design
-(M06 and M07 in a later run than the others). The eight rows of the micro-op
+`make mutants`, with each row run against its own named test, kills 18 of
+the 21 mutants of the legacy units and proves three equal to the design
+(M06 and M07 in a later run than the others, and the rows of the fetch
+target queue before its latest change). The eight rows of the micro-op
 cache and the path controller have not run yet (see
 [dv/mutants/README.rst](dv/mutants/README.rst)).
 `make lint` and `make elab` pass. `make model` checks the two protocol
