@@ -52,7 +52,12 @@ held to bounds the harness can count:
    * - micro-op cache counters, STATUS
      - 0 with ``--uoc off``
 
-RTL assertions stay on in every run.
+RTL assertions stay on in every run. Among them, ``inclusion_a`` in
+``tk_frontend`` checks in every cycle that each valid micro-op cache way
+points at a valid instruction cache way, and for a straddler from another
+line at that line's way too. That no micro-op built from old bytes is
+delivered after a snoop's ack is checked end to end by the snoop tests
+below, against the bytes the program holds after the snoop.
 
 Runs
 ----
