@@ -206,7 +206,6 @@ module tk_frontend
 
   logic stream_hit;
   logic legacy_send;
-  seq_t legacy_send_seq;
   logic legacy_idle;
   legacy_count_t legacy_count_q;
   legacy_count_t legacy_count_d;
@@ -369,8 +368,6 @@ module tk_frontend
       .read_ready_i    (read_ready),
       .legacy_valid_o  (legacy_valid),
       .legacy_o        (legacy),
-      .legacy_send_o   (legacy_send),
-      .send_seq_o      (legacy_send_seq),
       .fetch_valid_o   (fetch_valid),
       .fetch_ready_i   (fetch_ready),
       .fetch_o         (fetch),
@@ -408,6 +405,7 @@ module tk_frontend
   // aligner drops after a fault are never reported, which keeps the count
   // above zero until the redirect that must follow. Nothing is sent or
   // reported in a flush cycle, and the flush empties the whole path.
+  assign legacy_send = |legacy_valid;
   assign stream_hit = |read_valid;
 
   always_comb begin
@@ -602,7 +600,7 @@ module tk_frontend
   // MONITOR
 `ifndef SYNTHESIS
   assign mon_legacy_send_o   = legacy_send;
-  assign mon_legacy_seq_o    = legacy_send_seq;
+  assign mon_legacy_seq_o    = legacy[0].seq;
   assign mon_legacy_switch_o = legacy_send && (present_take[1] || stream_mode);
   assign mon_stream_hit_o    = stream_hit;
   assign mon_fetch_o         = fetch_valid && fetch_ready;

@@ -40,8 +40,6 @@ module tk_path_ctrl
     // LEGACY BLOCKS
     output logic   [1:0] legacy_valid_o,
     output fetch_t [1:0] legacy_o,
-    output logic         legacy_send_o,
-    output seq_t         send_seq_o,
 
     // INSTRUCTION CACHE ISSUE
     output logic   fetch_valid_o,
@@ -124,16 +122,12 @@ module tk_path_ctrl
   logic [LEGACY_DEPTH-1:0] legacy_valid_d;
   logic [LEGACY_DEPTH-1:0] legacy_shifted;
   logic [LEGACY_DEPTH-1:0] legacy_free;  // first empty entry after the pop
-  logic [LEGACY_DEPTH-1:0] report_entry_q;  // entry that took last cycle's push
   logic legacy_push;
   logic legacy_pop;
   fetch_t legacy_in;
 
   // BUILD SLOT
   logic [WAIT_W-1:0] wait_q;
-  logic at_limit;
-  logic grant_set;
-  logic grant_q;
 
   // WRITE ORDER
   logic [PATH_ENTRIES-1:0] path_q;  // path of each block by FTQ index
@@ -208,36 +202,21 @@ module tk_path_ctrl
   assign take_raw[0] = present_valid_i[0] && room[0] && !flush_i;
   assign take_raw[1] = take_raw[0] && hit[0] && present_valid_i[1] && room[1];
 
-  // BUILD SLOT
-  // The grant comes from a flop so that no lookup result reaches the
-  // allocation. It is set when nothing is presented or after BUILD_WAIT_MAX
-  // cycles of waiting, and U1 takes no block in the grant cycle. In the cycle
-  // that sets it at the limit U1 still sends hits but no legacy block, because
-  // the legacy report of that block would meet the grant.
-  assign at_limit = slot_req_i && !grant_q && wait_q == WAIT_LIMIT;
-  assign grant_set = slot_req_i && !grant_q && (wait_q == WAIT_LIMIT || !present_valid_i[0]);
-  assign hold = grant_q;
-
-  for (genvar k = 0; k < BLOCKS; k++) begin : g_take
-    assign take[k] = take_raw[k] && !hold && !(at_limit && !hit[k]);
-  end
-
+  assign hold = slot_req_i && wait_q == WAIT_LIMIT;
+  assign take = hold ? '0 : take_raw;
   assign present_take_o = take;
 
-  // A request that fell while its grant was set (an abort) is not granted.
-  assign slot_grant_o   = grant_q && slot_req_i;
+  // A build writes in a cycle in which U1 takes nothing: at once when U1 has
+  // nothing to take, or by holding U1 after BUILD_WAIT_MAX cycles.
+  assign slot_grant_o = slot_req_i && (hold || !take_raw[0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q  <= '0;
-      grant_q <= 1'b0;
+      wait_q <= '0;
+    end else if (!slot_req_i || slot_grant_o) begin
+      wait_q <= '0;
     end else begin
-      grant_q <= grant_set;
-      if (!slot_req_i || grant_q || grant_set) begin
-        wait_q <= '0;
-      end else begin
-        wait_q <= wait_q + 1'b1;
-      end
+      wait_q <= wait_q + 1'b1;
     end
   end
 
@@ -246,8 +225,8 @@ module tk_path_ctrl
   assign legacy_push = (take[0] && !hit[0]) || (take[1] && !hit[1]);
   assign legacy_in = (take[0] && !hit[0]) ? routed[0] : routed[1];
 
-  assign legacy_send_o = legacy_push;
-  assign send_seq_o = legacy_in.seq;
+  assign legacy_valid_o = {1'b0, legacy_push};
+  assign legacy_o = {fetch_t'('0), legacy_in};
 
   // U1 STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -318,30 +297,13 @@ module tk_path_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       legacy_valid_q <= '0;
-      report_entry_q <= '0;
     end else begin
       legacy_valid_q <= legacy_valid_d;
-      report_entry_q <= legacy_push ? legacy_free : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     legacy_entry_q <= legacy_entry_d;
-  end
-
-  // LEGACY REPORT
-  // The micro-op cache sees each legacy block one cycle after U1 pushed it,
-  // read from the entry that took it. The block's first I1 is in that cycle
-  // at the earliest, so its window always finds the build's row written.
-  always_comb begin
-    legacy_valid_o = '0;
-    legacy_o = '0;
-    for (int unsigned i = 0; i < LEGACY_DEPTH; i++) begin
-      if (report_entry_q[i]) begin
-        legacy_valid_o[0] = 1'b1;
-        legacy_o[0] = legacy_entry_q[i];
-      end
-    end
   end
 
   // PATH TABLE
@@ -433,16 +395,12 @@ module tk_path_ctrl
   `TK_ASSERT(SecondProbeBehindFirst, lookup_valid_o[1] |-> lookup_valid_o[0])
 
   // A granted slot holds U1 for that cycle, and the grant comes within
-  // BUILD_WAIT_MAX + 2 cycles of the request, so the build never starves
+  // BUILD_WAIT_MAX + 1 cycles of the request, so the build never starves
   // the lookups and the lookups never starve the build.
-  `TK_ASSERT(GrantHoldsU1, grant_q |-> present_take_o == '0)
+  `TK_ASSERT(GrantHoldsU1, slot_grant_o |-> present_take_o == '0)
   `TK_ASSERT(GrantOnlyOnRequest, slot_grant_o |-> slot_req_i)
   `TK_ASSERT(GrantWithinBound, slot_req_i |-> wait_q <= WAIT_LIMIT)
-  `TK_ASSERT(GrantAtLimit, at_limit |=> grant_q)
-  `TK_ASSERT(GrantOnePulse, grant_q |=> !grant_q)
-  `TK_ASSERT(GrantWithoutReport, grant_q |-> legacy_valid_o == '0)
-  `TK_ASSERT(ReportOnePerPush, $onehot0(report_entry_q))
-  `TK_ASSERT(ReportIsPush, legacy_valid_o[0] |-> legacy_o[0].seq == $past(legacy_in.seq))
+  `TK_ASSERT(GrantAtLimit, slot_req_i && wait_q == WAIT_LIMIT |-> slot_grant_o)
 
   // Legacy issue queue
   `TK_ASSERT(LegacyContiguous, ((legacy_valid_q + 1'b1) & legacy_valid_q) == '0)
@@ -483,7 +441,6 @@ module tk_path_ctrl
   `TK_COVER(CoverHitThenLegacy, take == 2'b11 && hit == 2'b01)
   `TK_COVER(CoverCarryHandoff, legacy_push && legacy_in.uoc_carry)
   `TK_COVER(CoverHoldForBuild, hold && take_raw[0])
-  `TK_COVER(CoverLimitSendsHit, at_limit && take[0])
   `TK_COVER(CoverEmptyPackGroup, pack_accept && !pack_uop_valid_i[0])
   `TK_COVER(CoverOwnerSwitch, (dec_accept || pack_accept) && $past(dec_accept) != dec_accept)
 `endif
