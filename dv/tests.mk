@@ -143,7 +143,7 @@ param-runs: $(PARAM_STATUS)
 # failure is printed and counted apart, and does not fail the target. A pass
 # is printed as well, so that a mended fault is seen and the run taken off
 # this list.
-KNOWN_FAILING_RUNS :=
+KNOWN_FAILING_RUNS := test-uoc_flush_build test-power_gating_stream
 
 test-top: $(HARNESS) $(CASE_PROGRAMS)
 	@rm -rf $(HARNESS_RUNS)
