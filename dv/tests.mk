@@ -135,9 +135,6 @@ $(foreach test,$(DIRECTED_TESTS),$(eval $(call harness_run,test-$(call directed_
 harness-runs: $(HARNESS_STATUS)
 param-runs: $(PARAM_STATUS)
 
-# The runs go through a second make so that they use JOBS cores even when
-# the test target itself runs serially. The parameter builds stay out of
-# harness-runs, which the mutant survey runs on every mutant.
 # KNOWN ISSUES
 # Runs that fail on a fault listed in the README's known issues. Their
 # failure is printed and counted apart, and does not fail the target. A pass
@@ -145,6 +142,9 @@ param-runs: $(PARAM_STATUS)
 # this list.
 KNOWN_FAILING_RUNS := test-uoc_flush_build test-power_gating_stream
 
+# The runs go through a second make so that they use JOBS cores even when
+# the test target itself runs serially. The parameter builds stay out of
+# harness-runs, which the mutant survey runs on every mutant.
 test-top: $(HARNESS) $(CASE_PROGRAMS)
 	@rm -rf $(HARNESS_RUNS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) harness-runs param-runs || true
