@@ -255,3 +255,18 @@ these cycles cancels it. The build aborts on any micro-op with an exception
 more lines than ``min(3, WAYS)``, a mark in the in-flight table, fence.i, a
 breakpoint register write, sfence.vma, and a flush before the block's done
 report. A complete build survives a flush.
+
+Gating, wake and watchdog
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tk_path_power`` sits beside the path controller. Its enables come from
+flops, apart from the fill write, which raises the data RAM enable in its own
+cycle. ``tk_clock_gate`` instances gate the instruction cache data and parity
+macros (inside ``tk_icache_arrays``), the aligner and the decoder. The tags,
+valid bits, miss, fill and snoop logic stay on the free clock. A flush
+clocks the aligner and decoder even while they are gated, so that state a
+flush clears, such as the aligner's carry, is never left stale. The first I1
+after a wake wins over a snoop's tag read. The path is idle for gating when
+the count of blocks sent to the legacy path, less the decoder's done reports
+that the queue accepted, is zero. A block dropped behind a fault keeps the
+count above zero until the redirect that must follow it.
