@@ -214,7 +214,10 @@ the clock.
   suggests the two runs saw different block boundaries. Neither cause was
   found. Both are in `KNOWN_FAILING_RUNS`.
 - The mutant rows of the micro-op cache and the path controller (M23 to
-  M30) have not run, so neither unit is in the CI mutant step.
+  M30) have not run, so neither unit is in the CI mutant step. M03 (fetch
+  target queue) and M06 (instruction cache) survive their named tests on the
+  final tree, after killing on earlier ones, and are waived with their
+  reasons in dv/mutants/waivers.tsv, the two waivers the rules allow.
 - CI misses its ten-minute aim. On a clean checkout with an empty HOME, on
   8 cores with no other job, `.ci/run` spent about 14 minutes on lint and
   `make test SEED=11` together, most of it in Verilator builds (the
