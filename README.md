@@ -222,8 +222,11 @@ the clock.
   8 cores with no other job, `.ci/run` spent about 14 minutes on lint and
   `make test SEED=11` together, most of it in Verilator builds (the
   top-level harness, seven parameter builds, four micro-op cache testbench
-  builds and the aligner testbench), and the mutant step builds a harness
-  for every row.
+  builds and the aligner testbench), and `make elab` a few seconds. The
+  mutant step builds a harness for every row: its 21 rows had all run after
+  28 minutes (every one killed but M03 and M06, now waived, and the three
+  proved equal), and its equivalence proofs were still running when the
+  measurement stopped, so the whole `.ci/run` took more than 44 minutes.
 - Clock gates sit in front of the instruction cache data RAMs, the aligner
   and the decoder only. The micro-op cache data banks are not gated in
   legacy mode, although the architecture enables them only for build
