@@ -224,9 +224,10 @@ the clock.
   top-level harness, seven parameter builds, four micro-op cache testbench
   builds and the aligner testbench), and `make elab` a few seconds. The
   mutant step builds a harness for every row: its 21 rows had all run after
-  28 minutes (every one killed but M03 and M06, now waived, and the three
-  proved equal), and its equivalence proofs were still running when the
-  measurement stopped, so the whole `.ci/run` took more than 44 minutes.
+  28 minutes (every one killed but M03 and M06, now waived, and M05, M09
+  and M20, listed as equal to the design). The proofs of M05 and M20 passed
+  again, and that of M09 was still running when the measurement stopped, so
+  the whole `.ci/run` took more than 44 minutes.
 - Clock gates sit in front of the instruction cache data RAMs, the aligner
   and the decoder only. The micro-op cache data banks are not gated in
   legacy mode, although the architecture enables them only for build
