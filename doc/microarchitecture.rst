@@ -79,32 +79,50 @@ next block U1 sees.
 U1 to instruction cache
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-U1 writes every block it sends to the legacy path into a two-entry legacy
-issue queue, and the head entry drives ``fetch_valid``/``fetch_ready`` from a
-register. The FTQ leaves the handoff fields of ``fetch_t`` at 0 and U1 fills
-them in (``after_uoc``, ``uoc_carry``, ``uoc_carry_bits``, ``uoc_carry_ptr``).
+U1 writes every block it sends to the legacy path into the legacy issue
+queue, and the two oldest entries drive ``fetch_valid[1:0]`` and
+``fetch[1:0]`` from registers (slot 0 oldest). The cache answers with
+``fetch_take[1:0]``, contiguous from slot 0, in the same cycle. Slot 1 is
+offered only as the second block of a pair: slot 0 has ``pair_next`` set, the
+two sequence numbers are consecutive, and neither block carries a fault. The
+FTQ computes ``pair_next`` when it fills its presentation registers, from the
+physical windows of a block and the next block in FTQ order. It is set when
+the two lie in one 64-byte line, or when their lines have opposite set parity
+(PA bit 6) and their windows sit in opposite data banks (PA bit 5). Because
+only U1's legacy blocks enter the queue, a taken target whose probe hits is
+never fetched inside a pair. The FTQ leaves the handoff fields of
+``fetch_t`` at 0 and U1 fills them in (``after_uoc``, ``uoc_carry``,
+``uoc_carry_bits``, ``uoc_carry_ptr``).
 
 Instruction cache to aligner
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cache sends a ``window_t`` (the fetch, 32 bytes of data, the fault, and
-the set and way it was read from) with a one-cycle valid and no ready. It
-sends only while it holds a credit. It starts with ``FETCH_BUF_DEPTH``
-credits and the aligner returns one for every window it retires.
+The cache sends up to two ``window_t`` per cycle (the fetch, 32 bytes of
+data, the fault, and the set and way it was read from) on
+``window_valid[1:0]`` with no ready, contiguous from slot 0 and in block
+order. Each window costs one credit. The cache starts with
+``FETCH_BUF_DEPTH`` credits and the aligner returns up to two per cycle on
+``window_credit[1:0]``, one bit for each window it retires. The micro-op
+cache sees the same two windows for its build pointers. The data-read event
+counts bank reads (0 to 2 per cycle): a pair in one window is one read.
 
 Aligner to decoder
 ~~~~~~~~~~~~~~~~~~
 
-A group of up to five ``slot_t``, valid bits contiguous from slot 0, taken
-whole on ``slot_ready``. A slot is an instruction, a fetch fault, a partial
+Stage P takes up to two windows per cycle and writes their marked
+instructions, in order, into an instruction queue of ``INST_QUEUE_DEPTH``
+entries. The second window's carry-in is set only when the first block is
+not taken and ends on the first halfword of a 32-bit instruction. X takes up
+to five entries from the head whatever blocks they belong to and presents
+them as a group of ``slot_t``, valid bits contiguous from slot 0, taken whole
+on ``slot_ready``. A slot is an instruction, a fetch fault, a partial
 instruction or the marker of a block with no instruction. Each slot carries
 its PC, raw bits, whether it is compressed or a straddler, its exact
 breakpoint match, its fault, ``fuse_next`` (it fuses with the next slot),
 ``last`` (last slot of its block) and the block's sequence number. A group
-holds at most four micro-op units and slots of at most two blocks, and two
-blocks share a group only when their sequence numbers are consecutive. The
-fifth slot is used only for the second half of a pair that starts in the
-fourth.
+holds at most four micro-op units, and the fifth slot is used only for the
+second half of a pair that starts in the fourth. A group may hold slots of
+any number of blocks with consecutive sequence numbers.
 
 For a block with ``after_uoc`` set the aligner ignores its own carry. It
 takes ``uoc_carry_bits`` as the carried halfword when ``uoc_carry`` is set,
@@ -114,11 +132,14 @@ usual rules.
 Decoder to queue
 ~~~~~~~~~~~~~~~~
 
-Up to four ``uop_t`` contiguous from slot 0, plus the sequence numbers of the
-blocks that ended in the group, taken together when the queue has room for
-six. The queue reports, in the cycle rename takes micro-ops, the sequence
-number of the youngest one taken and the PC after it. The FTQ releases older
-blocks and keeps that PC for a resync.
+Up to four ``uop_t`` contiguous from slot 0, plus ``done_valid`` and
+``done_seq`` (``DONE_WIDTH`` of each, contiguous from 0, oldest first), the
+sequence numbers of the blocks that ended in the group. The group is taken
+together when the queue has room for six. The build buffer and the write
+order take the same group and reports in the same cycle. The queue reports,
+in the cycle rename takes micro-ops, the sequence number of the youngest one
+taken and the PC after it. The FTQ releases older blocks and keeps that PC
+for a resync.
 
 Snoop check
 ~~~~~~~~~~~

@@ -25,7 +25,7 @@ module tk_decoder
     input  logic                    uop_ready_i
 );
 
-  localparam int unsigned DONE_WIDTH = 2;
+  localparam int unsigned DONE_SLOTS = 2;
   localparam int unsigned POSITION_W = $clog2(ALIGN_WIDTH + 1);
   localparam logic [COUNT_W-1:0] PENDING_MAX = COUNT_W'(HALFWORDS - 1);
   localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
@@ -46,7 +46,7 @@ module tk_decoder
   // HANDSHAKE
   logic [ALIGN_WIDTH-1:0] d1_valid_q;
   logic [DECODE_WIDTH-1:0] out_valid_q;
-  logic [DONE_WIDTH-1:0] done_valid_q;
+  logic [DONE_SLOTS-1:0] done_valid_q;
   logic out_busy;
   logic out_ready;
   logic d1_ready;
@@ -236,8 +236,8 @@ module tk_decoder
   // The fifth slot only ever completes a pair, so outputs draw from slots 0 to 3.
   logic [DECODE_WIDTH-1:0] out_valid_d;
   uop_t [DECODE_WIDTH-1:0] out_uop_d;
-  logic [  DONE_WIDTH-1:0] done_valid_d;
-  seq_t [  DONE_WIDTH-1:0] done_seq_d;
+  logic [  DONE_SLOTS-1:0] done_valid_d;
+  seq_t [  DONE_SLOTS-1:0] done_seq_d;
 
   always_comb begin
     for (int unsigned k = 0; k < DECODE_WIDTH; k++) begin
@@ -270,7 +270,7 @@ module tk_decoder
 
   // OUTPUT REGISTER
   uop_t [DECODE_WIDTH-1:0] out_uop_q;
-  seq_t [  DONE_WIDTH-1:0] done_seq_q;
+  seq_t [  DONE_SLOTS-1:0] done_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -324,7 +324,7 @@ module tk_decoder
   `TK_ASSERT(a_pending_bound, pending_q <= PENDING_MAX)
   `TK_ASSERT(a_emit_bound, d1_valid_q[0] |-> $countones(emit) <= int'(DECODE_WIDTH))
   `TK_ASSERT(a_fifth_completes_pair, d1_valid_q[ALIGN_WIDTH-1] |-> second[ALIGN_WIDTH-1])
-  `TK_ASSERT(a_done_bound, slot_valid_i[0] |-> $countones(slot_last) <= int'(DONE_WIDTH))
+  `TK_ASSERT(a_done_bound, slot_valid_i[0] |-> $countones(slot_last) <= int'(DONE_SLOTS))
   `TK_ASSERT(a_two_blocks, slot_valid_i[0] |-> $countones(block_change) <= 1)
   `TK_ASSERT(a_uop_contiguous,
              (uop_valid_o[DECODE_WIDTH-1:1] & ~uop_valid_o[DECODE_WIDTH-2:0]) == '0)

@@ -530,6 +530,7 @@ module tk_ftq
       read_fetch[k].legacy_only    = read_legacy_only[k];
       read_fetch[k].asid           = context_asid_q;
       read_fetch[k].xlate          = context_xlate_q;
+      read_fetch[k].pair_next      = 1'b0;
       read_fetch[k].after_uoc      = 1'b0;
       read_fetch[k].uoc_carry      = 1'b0;
       read_fetch[k].uoc_carry_bits = '0;

@@ -29,6 +29,7 @@ package tk_pkg;
   localparam int unsigned BKPT_COUNT = 4;
   localparam int unsigned FETCH_BUF_DEPTH = 4;
   localparam int unsigned ITLB_OUTSTANDING = 4;
+  localparam int unsigned FETCH_WIDTH = 2;  // blocks per cycle into I1, windows per cycle to the aligner
 
   // INSTRUCTION CACHE
   localparam int unsigned IC_WAYS = 4;
@@ -41,6 +42,8 @@ package tk_pkg;
   localparam int unsigned ALIGN_WIDTH = 5;
   localparam int unsigned DECODE_WIDTH = 4;
   localparam int unsigned DELIVER_WIDTH = 6;
+  localparam int unsigned DONE_WIDTH = ALIGN_WIDTH;  // blocks ending in one decode group
+  localparam int unsigned INST_QUEUE_DEPTH = 16;  // marked instructions between P and X
   localparam int unsigned UQ_DEPTH = 48;
   localparam int unsigned COUNT_W = 5;  // instructions per micro-op, up to 16
   localparam int unsigned LENGTH_W = 4;  // bytes per micro-op, 2 to 8
@@ -363,6 +366,9 @@ package tk_pkg;
     logic legacy_only;
     asid_t asid;
     logic xlate;
+    // The reads of this block and the next block in FTQ order do not collide
+    // in I1. Set by the FTQ when it fills its presentation registers.
+    logic pair_next;
     // Set by U1 on a sequential block sent to the legacy path right behind a
     // block sent to the micro-op cache, whose dangling halfword it carries.
     logic after_uoc;
