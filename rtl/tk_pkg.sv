@@ -27,7 +27,7 @@ package tk_pkg;
   localparam int unsigned SEQ_W = FTQ_INDEX_W + 1;  // index plus wrap bit
   localparam int unsigned PRED_WIDTH = 2;
   localparam int unsigned BKPT_COUNT = 4;
-  localparam int unsigned FETCH_BUF_DEPTH = 4;
+  localparam int unsigned FETCH_BUF_DEPTH = 8;  // windows, enough for two a cycle over the credit loop
   localparam int unsigned ITLB_OUTSTANDING = 4;
   localparam int unsigned FETCH_WIDTH = 2;  // blocks per cycle into I1, windows per cycle to the aligner
 
