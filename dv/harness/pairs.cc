@@ -1,0 +1,881 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <memory>
+#include <set>
+#include <type_traits>
+#include <utility>
+#include <vector>
+
+#include "bench.h"
+#include "directed.h"
+
+namespace harness {
+
+namespace {
+
+using Symbols = std::map<std::string, uint64_t>;
+using StartPair = std::pair<uint64_t, uint64_t>;
+
+constexpr unsigned kSeqCount = 64;
+constexpr uint64_t kMinPairs = 20;
+
+// PAIR MONITOR PORT
+// The pair output is added by the two-block instruction cache. Until a build
+// has it, every test here still runs its stream and fails at the end.
+template <typename Top, typename = void>
+struct HasPairPort : std::false_type {};
+template <typename Top>
+struct HasPairPort<Top, std::void_t<decltype(std::declval<Top&>().mon_fetch_pair_o)>> : std::true_type {};
+
+template <typename Top>
+bool pair_port(const Top& top) {
+  if constexpr (HasPairPort<Top>::value)
+    return top.mon_fetch_pair_o;
+  else
+    return false;
+}
+
+constexpr bool kPairPort = HasPairPort<Vtk_frontend>::value;
+
+// SETUP HELPERS
+Symbols symbols_of(Bench& bench) {
+  Symbols symbols;
+  std::string error;
+  if (!elf_symbols(bench.options.elf, symbols, error)) bench.fail(error);
+  return symbols;
+}
+
+uint64_t at(Bench& bench, const Symbols& symbols, const std::string& name) {
+  auto found = symbols.find(name);
+  if (found == symbols.end()) bench.fail("program " + bench.options.elf + " has no symbol " + name);
+  return found->second;
+}
+
+// Loop branches named in odds are taken with their own probability, every
+// other conditional branch with the default.
+BranchChoice focused(Bench& bench, const Symbols& symbols, const std::vector<std::pair<const char*, double>>& odds,
+                     double others) {
+  auto random = std::make_shared<Random>(bench.options.seed * 6151 + 29);
+  std::map<uint64_t, double> by_pc;
+  for (const auto& [name, taken] : odds) by_pc[at(bench, symbols, name)] = taken;
+  return [random, by_pc, others](uint64_t pc, uint64_t) {
+    auto found = by_pc.find(pc);
+    return random->chance(found == by_pc.end() ? others : found->second);
+  };
+}
+
+Trace tour_from(Bench& bench, const Symbols& symbols, const char* start, size_t length,
+                const std::vector<std::pair<const char*, double>>& odds, double others = 0.3) {
+  Trace trace;
+  walk(trace, bench.program, at(bench, symbols, start), length, focused(bench, symbols, odds, others));
+  return trace;
+}
+
+// Every block goes to the legacy path.
+void legacy_only(Bench& bench) { bench.options.uoc = false; }
+
+// Flips bit 10 of the immediate of every 32-bit addi (rd not x0) of the trace
+// in a PA line, so that the flow stays and the decode changes.
+unsigned change_line(Bench& bench, uint64_t line) {
+  std::set<uint64_t> starts(bench.trace.pc.begin(), bench.trace.pc.end());
+  unsigned changed = 0;
+  for (uint64_t pc : starts) {
+    uint64_t pa = bench.pa_of(bench.trace.initial, pc);
+    if ((pa >> 6) != line || ((pa + 3) >> 6) != line) continue;
+    uint32_t raw = 0;
+    for (unsigned i = 0; i < 4; i++) raw |= uint32_t(bench.memory.byte(pa + i)) << (8 * i);
+    if ((raw & 3) != 3 || (raw & 0x707f) != 0x13 || ((raw >> 7) & 31) == 0) continue;
+    raw ^= uint32_t(1) << 30;
+    bench.memory.write(pa, {uint8_t(raw), uint8_t(raw >> 8), uint8_t(raw >> 16), uint8_t(raw >> 24)});
+    changed++;
+  }
+  return changed;
+}
+
+std::set<uint64_t> lines_of_trace(Bench& bench) {
+  std::set<uint64_t> lines;
+  for (uint64_t pc : bench.trace.pc) lines.insert(bench.pa_of(bench.trace.initial, pc) >> 6);
+  return lines;
+}
+
+// An instruction cache data macro is named g_way[N].g_bank[B].u_data, and
+// data bank B holds the halves of lines whose PA bit 5 is B at row set.
+int bank_of(const std::string& name) {
+  size_t found = name.find("g_bank[");
+  return found == std::string::npos ? -1 : std::atoi(name.c_str() + found + 7);
+}
+
+// TRANSLATED PAGES
+// In ASID 1 the code pages 0x10 to 0x1f map to a permutation of PA pages
+// 0x30 to 0x3f, so two neighbouring VA pages are never neighbours in PA.
+constexpr uint64_t kFirstVpn = 0x10;
+constexpr uint64_t kLastVpn = 0x1f;
+
+uint64_t mapped_ppn(uint64_t vpn) { return 0x30 | ((vpn & 0xf) ^ 0x5); }
+
+void translate_pages(Bench& bench) {
+  for (uint64_t vpn = kFirstVpn; vpn <= kLastVpn; vpn++) {
+    std::vector<uint8_t> page(tk::kPageBytes);
+    for (uint64_t i = 0; i < tk::kPageBytes; i++) page[i] = bench.program.byte((vpn << 12) + i);
+    bench.memory.write(mapped_ppn(vpn) << 12, page);
+  }
+  bench.translate = [](const Context& context, uint64_t vpn) {
+    Translation result;
+    if (!context.xlate) {
+      result.ppn = vpn;
+    } else if (context.asid != 1 || vpn < kFirstVpn || vpn > kLastVpn) {
+      result.fault = kFaultPage;
+    } else {
+      result.ppn = mapped_ppn(vpn);
+    }
+    return result;
+  };
+}
+
+Trace translated_start(Bench& bench) {
+  Trace trace;
+  trace.add(bench.program.entry, 2);
+  Special special;
+  special.set_context = true;
+  special.context.asid = 1;
+  special.context.xlate = true;
+  special.name = "enter ASID 1";
+  trace.special[0] = special;
+  return trace;
+}
+
+// PAIR MONITOR
+// Reads the monitor ports before each clock edge. Every pair that the
+// instruction cache takes into I1 must be two consecutive blocks whose reads
+// cannot collide and neither of which faults. A block taken into I1 must
+// never be delivered from the micro-op cache, and no block may deliver more
+// micro-ops than the model gives it.
+class PairMonitor {
+ public:
+  explicit PairMonitor(Bench& bench) : bench_(bench) {}
+
+  std::function<void(const Block& older, const Block& younger)> on_pair;
+  std::function<void()> after_sample;
+  std::function<void(const ModelUop&, const Block&, bool correct)> on_uop;
+
+  uint64_t fetches = 0;  // cycles in which I1 takes a block
+  uint64_t blocks = 0;   // blocks taken into I1
+  uint64_t pairs = 0;
+  uint64_t same_window = 0, same_line = 0, across_lines = 0, across_pages = 0;
+  uint64_t carry_pairs = 0;  // the younger block has carry-in
+  uint64_t empty_pairs = 0;  // either block holds no micro-op
+  uint64_t again = 0;        // a block taken into I1 a second time
+  uint64_t unknown = 0;      // a seq the FTQ mirror does not hold
+  std::map<StartPair, uint64_t> by_start;
+
+  void attach() {
+    bench_.on_sample = [this] {
+      sample();
+      if (after_sample) after_sample();
+    };
+    bench_.on_uop = [this](const ModelUop& uop, const Block& block, bool correct) {
+      uop_taken(uop, block);
+      if (on_uop) on_uop(uop, block, correct);
+    };
+  }
+
+  uint64_t count(uint64_t older, uint64_t younger) const {
+    auto found = by_start.find({older, younger});
+    return found == by_start.end() ? 0 : found->second;
+  }
+
+  void require(const Symbols& symbols, const char* older, const char* younger, uint64_t minimum = kMinPairs) {
+    uint64_t seen = count(at(bench_, symbols, older), at(bench_, symbols, younger));
+    if (seen < minimum)
+      bench_.fail(std::string("blocks at ") + older + " and " + younger + " entered I1 together " +
+                  std::to_string(seen) + " times, fewer than " + std::to_string(minimum));
+  }
+
+  void require_port() {
+    if (!kPairPort)
+      bench_.fail("the design has no mon_fetch_pair_o, so no pair into I1 can be seen");
+    if (pairs == 0) bench_.fail("no two blocks ever entered I1 together");
+  }
+
+  void print(const std::string& name) const {
+    std::printf("PAIRS %s: %" PRIu64 " blocks into I1 in %" PRIu64 " cycles, %" PRIu64 " pairs (%" PRIu64
+                " in one window, %" PRIu64 " in one line, %" PRIu64 " across lines, %" PRIu64
+                " across pages, %" PRIu64 " with carry-in, %" PRIu64 " with an empty block), %" PRIu64
+                " blocks into I1 again%s\n",
+                name.c_str(), blocks, fetches, pairs, same_window, same_line, across_lines, across_pages,
+                carry_pairs, empty_pairs, again, kPairPort ? "" : ", no pair port");
+  }
+
+ private:
+  void sample() {
+    Vtk_frontend& d = bench_.dut();
+    if (!d.rst_ni) return;
+    bool first = d.mon_fetch_o;
+    bool second = pair_port(d);
+    if (second && !first) bench_.fail("mon_fetch_pair_o is high without mon_fetch_o");
+    if (!first) return;
+    fetches++;
+    blocks += second ? 2 : 1;
+    unsigned seq = unsigned(d.mon_fetch_seq_o);
+    const Block* older = bench_.live_block(seq);
+    if (older) fetched(*older);
+    else unknown++;
+    if (!second) return;
+
+    unsigned next = (seq + 1) % kSeqCount;
+    const Block* younger = bench_.live_block(next);
+    if (!older || !younger)
+      bench_.fail("pair into I1 of seq " + std::to_string(seq) + " and " + std::to_string(next) +
+                  ", which the FTQ does not hold");
+    fetched(*younger);
+    check(*older, *younger);
+    if (on_pair) on_pair(*older, *younger);
+  }
+
+  void fetched(const Block& block) {
+    if (!fetched_.insert(block.uid).second) again++;
+  }
+
+  void check(const Block& older, const Block& younger) {
+    uint64_t pa_old = bench_.pa_of(older.context, older.start_pc);
+    uint64_t pa_young = bench_.pa_of(younger.context, younger.start_pc);
+    std::string which = "pair of seq " + std::to_string(older.seq) + " at " + hex(older.start_pc) + " (PA " +
+                        hex(pa_old) + ") and seq " + std::to_string(younger.seq) + " at " +
+                        hex(younger.start_pc) + " (PA " + hex(pa_young) + ")";
+    if (older.fault || younger.fault) bench_.fail(which + " holds a block whose translation faults");
+    bool one_line = (pa_old >> 6) == (pa_young >> 6);
+    bool apart = (((pa_old >> 6) ^ (pa_young >> 6)) & 1) && (((pa_old >> 5) ^ (pa_young >> 5)) & 1);
+    if (!one_line && !apart)
+      bench_.fail(which + ": the lines differ and share a set parity or a data bank, so the reads collide");
+
+    pairs++;
+    by_start[{older.start_pc, younger.start_pc}]++;
+    if ((pa_old >> 5) == (pa_young >> 5))
+      same_window++;
+    else if (one_line)
+      same_line++;
+    else
+      across_lines++;
+    if ((older.start_pc >> 12) != (younger.start_pc >> 12)) across_pages++;
+    if (younger.carry) carry_pairs++;
+    if (older.uops == 0 || younger.uops == 0) empty_pairs++;
+  }
+
+  void uop_taken(const ModelUop& uop, const Block& block) {
+    if (bench_.last_path() && fetched_.count(block.uid))
+      bench_.fail("block seq " + std::to_string(block.seq) + " at " + hex(block.start_pc) +
+                  " was taken into I1 and delivered from the micro-op cache: " + uop.str());
+    uint64_t& taken = delivered_[block.uid];
+    if (++taken > block.uops)
+      bench_.fail("block seq " + std::to_string(block.seq) + " at " + hex(block.start_pc) + " delivered " +
+                  std::to_string(taken) + " micro-ops, the model gives it " + std::to_string(block.uops) +
+                  ": " + uop.str());
+  }
+
+  Bench& bench_;
+  std::set<uint64_t> fetched_;
+  std::unordered_map<uint64_t, uint64_t> delivered_;
+};
+
+// PLACEMENT
+// A walk that stays in one case most of the time, with rename stalls and a
+// few planted mispredictions, so that blocks back up behind I1 and pairs
+// can form. Each wanted pair of block starts must enter I1 together.
+struct Want {
+  const char* older;
+  const char* younger;
+};
+
+struct Placement {
+  const char* start;
+  std::vector<std::pair<const char*, double>> odds;
+  std::vector<Want> wants;
+  bool translated = false;
+  size_t length = 16000;
+};
+
+using MonitorStep = std::function<void(PairMonitor&, const Symbols&)>;
+
+void placement(Bench& bench, const char* name, const Placement& setup, const MonitorStep& after = {},
+               const MonitorStep& before = {}) {
+  legacy_only(bench);
+  Symbols symbols = symbols_of(bench);
+  Trace trace;
+  if (setup.translated) {
+    translate_pages(bench);
+    trace = translated_start(bench);
+  }
+  walk(trace, bench.program, at(bench, symbols, setup.start), setup.length,
+       focused(bench, symbols, setup.odds, 0.3));
+  bench.use_trace(trace);
+  bench.options.mispredict = 0.03;
+  bench.options.rename_stall = 0.3;
+  PairMonitor monitor(bench);
+  monitor.attach();
+  if (before) before(monitor, symbols);
+  bench.execute(name);
+  monitor.print(name);
+  monitor.require_port();
+  for (const Want& want : setup.wants) monitor.require(symbols, want.older, want.younger);
+  if (after) after(monitor, symbols);
+}
+
+// TESTS
+// A pair in one window is one data read, so over a run that pairs blocks of
+// one window the read counter stays below the blocks taken into I1.
+void pair_window(Bench& bench) {
+  Placement setup;
+  setup.start = "win_a";
+  setup.odds = {{"win_loop", 0.95}};
+  setup.wants = {{"win_a", "win_b"}, {"win_b", "win_c"}};
+  placement(bench, "pair_window", setup, [&bench](PairMonitor& monitor, const Symbols&) {
+    uint64_t reads = bench.final_register(reg::kIcDataReads);
+    std::printf("pair_window: CNT_IC_DATA_READS %" PRIu64 " for %" PRIu64 " blocks into I1, %" PRIu64
+                " pairs in one window\n",
+                reads, monitor.blocks, monitor.same_window);
+    if (reads >= monitor.blocks)
+      bench.fail("CNT_IC_DATA_READS reads " + std::to_string(reads) + " for " + std::to_string(monitor.blocks) +
+                 " blocks into I1 with " + std::to_string(monitor.same_window) +
+                 " pairs in one window, each of which is one read");
+  });
+}
+
+void pair_line_halves(Bench& bench) {
+  Placement setup;
+  setup.start = "halves";
+  setup.odds = {{"halves_loop", 0.95}};
+  setup.wants = {{"halves", "halves_upper"}};
+  placement(bench, "pair_line_halves", setup);
+}
+
+void pair_line_cross(Bench& bench) {
+  Placement setup;
+  setup.start = "cross";
+  setup.odds = {{"cross_loop", 0.95}};
+  setup.wants = {{"cross", "cross_next"}, {"cross_far", "cross"}};
+  placement(bench, "pair_line_cross", setup);
+}
+
+void pair_page_cross(Bench& bench) {
+  Placement setup;
+  setup.start = "page_last";
+  setup.odds = {{"page_loop", 0.95}};
+  setup.wants = {{"page_last", "page_first"}};
+  setup.translated = true;
+  placement(bench, "pair_page_cross", setup, [&bench](PairMonitor& monitor, const Symbols&) {
+    if (monitor.across_pages < kMinPairs)
+      bench.fail("only " + std::to_string(monitor.across_pages) + " pairs across a page boundary");
+  });
+}
+
+// The way predictor of the older block's set always points at another line,
+// so the older block replays while the younger one reads the right way.
+void pair_replay_older(Bench& bench) {
+  Placement setup;
+  setup.start = "old_a";
+  setup.odds = {{"old_loop", 0.97}};
+  setup.wants = {{"old_a", "old_b"}};
+  placement(bench, "pair_replay_older", setup);
+}
+
+void pair_replay_younger(Bench& bench) {
+  Placement setup;
+  setup.start = "young_a";
+  setup.odds = {{"young_loop", 0.97}};
+  setup.wants = {{"young_a", "young_b"}};
+  placement(bench, "pair_replay_younger", setup);
+}
+
+void pair_straddle(Bench& bench) {
+  Placement setup;
+  setup.start = "strad_a";
+  setup.odds = {{"strad_loop", 0.95}};
+  setup.wants = {{"strad_a", "strad_window_b"}, {"strad_window_b", "strad_window_c"}};
+  placement(bench, "pair_straddle", setup, [&bench](PairMonitor& monitor, const Symbols&) {
+    if (monitor.carry_pairs < kMinPairs)
+      bench.fail("only " + std::to_string(monitor.carry_pairs) + " pairs whose younger block has carry-in");
+  });
+}
+
+void pair_empty_block(Bench& bench) {
+  Placement setup;
+  setup.start = "empty_a";
+  setup.odds = {{"empty_loop", 0.95}};
+  setup.wants = {{"empty_a", "empty_one"}, {"empty_one", "empty_window_b1"}, {"empty_two", "empty_window_b2"}};
+  placement(bench, "pair_empty_block", setup);
+}
+
+// R15: the second block of a pair in one window is the same loop block
+// again, and must not take the dangling halfword at halfword 15 as its carry.
+void pair_tight_loop(Bench& bench) {
+  Placement setup;
+  setup.start = "tight";
+  setup.odds = {{"tight_loop", 0.9}};
+  setup.wants = {{"tight", "tight"}};
+  auto straddlers = std::make_shared<uint64_t>(0);
+  MonitorStep before = [&bench, straddlers](PairMonitor& monitor, const Symbols& symbols) {
+    uint64_t straddler = at(bench, symbols, "tight_strad");
+    monitor.on_uop = [straddlers, straddler](const ModelUop& uop, const Block&, bool correct) {
+      if (correct && uop.pc == straddler) (*straddlers)++;
+    };
+  };
+  MonitorStep after = [&bench, straddlers](PairMonitor&, const Symbols&) {
+    if (*straddlers < kMinPairs)
+      bench.fail("the straddler after the tight loop was delivered only " + std::to_string(*straddlers) + " times");
+  };
+  placement(bench, "pair_tight_loop", setup, after, before);
+}
+
+// Both lines of a pair are snooped out while rename holds the commit point
+// in the filler ahead of them, so that the next fetch of the pair misses
+// twice. The older block's miss must reach L2 first.
+void pair_double_miss(Bench& bench) {
+  const unsigned kRounds = 12;
+  legacy_only(bench);
+  Symbols symbols = symbols_of(bench);
+  uint64_t fill = at(bench, symbols, "dm_fill");
+  uint64_t older = at(bench, symbols, "dm_a");
+  uint64_t younger = at(bench, symbols, "dm_b");
+  bench.use_trace(tour_from(bench, symbols, "dm_fill", 60000, {{"dm_loop", 0.95}}));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0.2;
+  uint64_t older_line = bench.line_of(bench.trace.initial, older);
+  uint64_t younger_line = bench.line_of(bench.trace.initial, younger);
+
+  enum class Step { kIdle, kStart, kSnoop, kArmed };
+  struct State {
+    Step step = Step::kIdle;
+    unsigned rounds = 0;
+    uint64_t since = 0;
+    bool pair = false;
+    std::vector<uint64_t> requests;
+    unsigned both_pairs = 0;
+    unsigned ordered = 0;
+  };
+  auto state = std::make_shared<State>();
+  PairMonitor monitor(bench);
+  monitor.attach();
+
+  monitor.on_uop = [&bench, state, fill, older_line, younger_line, kRounds](const ModelUop& uop, const Block&,
+                                                                           bool correct) {
+    State& s = *state;
+    if (!correct || uop.pc != fill || s.step != Step::kIdle || s.rounds >= kRounds || bench.snoop_busy() ||
+        bench.now() < s.since + 300)
+      return;
+    s.step = Step::kStart;
+    bench.rename_hold = true;
+  };
+
+  // The first snoop goes out from the next cycle's inputs, because a snoop
+  // sent from a micro-op callback would count as taken before the design
+  // saw it.
+  bench.on_cycle = [&bench, state, older_line, younger_line] {
+    State& s = *state;
+    if (s.step != Step::kStart || bench.snoop_busy()) return;
+    s.step = Step::kSnoop;
+    bench.note("snoop both lines of the pair");
+    bench.send_snoop(older_line, {}, [&bench, state, younger_line] {
+      bench.send_snoop(younger_line, {}, [&bench, state] {
+        bench.rename_hold = false;
+        state->step = Step::kArmed;
+        state->since = bench.now();
+        state->pair = false;
+        state->requests.clear();
+      });
+    });
+  };
+
+  monitor.on_pair = [state, older, younger](const Block& first, const Block& second) {
+    State& s = *state;
+    if (s.step == Step::kArmed && s.requests.empty() && first.start_pc == older && second.start_pc == younger)
+      s.pair = true;
+  };
+
+  monitor.after_sample = [&bench, state, older_line, younger_line, kRounds] {
+    State& s = *state;
+    if (s.step != Step::kArmed) return;
+    Vtk_frontend& d = bench.dut();
+    uint64_t line = d.l2_req_line_o;
+    if (d.l2_req_valid_o && d.l2_req_ready_i && (line == older_line || line == younger_line))
+      s.requests.push_back(line);
+    bool complete = std::count(s.requests.begin(), s.requests.end(), older_line) &&
+                    std::count(s.requests.begin(), s.requests.end(), younger_line);
+    if (!complete && bench.now() < s.since + 3000) return;
+    if (complete && s.requests[0] != older_line)
+      bench.fail("after both lines of a pair were dropped, the younger block's line " + hex(younger_line) +
+                 " went to L2 before the older block's line " + hex(older_line));
+    if (complete) s.ordered++;
+    if (complete && s.pair) s.both_pairs++;
+    s.rounds++;
+    s.step = Step::kIdle;
+    s.since = bench.now();
+    if (s.rounds == kRounds) bench.end_trace(4000);
+  };
+
+  bench.execute("pair_double_miss");
+  monitor.print("pair_double_miss");
+  std::printf("pair_double_miss: %u rounds, %u with both lines refetched, %u with the pair in I1 before either "
+              "request\n",
+              state->rounds, state->ordered, state->both_pairs);
+  monitor.require_port();
+  if (state->rounds < kRounds) bench.fail("only " + std::to_string(state->rounds) + " rounds");
+  if (state->ordered < kRounds / 2)
+    bench.fail("both lines were refetched in only " + std::to_string(state->ordered) + " rounds");
+  if (state->both_pairs == 0) bench.fail("the two blocks never entered I1 together with both lines absent");
+}
+
+// A single upset in the data row that the younger block of a pair reads, in
+// the cycle the pair enters I1. The younger block misses and is fetched
+// again from L2, and the stream stays whole.
+void pair_parity_younger(Bench& bench) {
+  const unsigned kInjections = 8;
+  legacy_only(bench);
+  Symbols symbols = symbols_of(bench);
+  bench.use_trace(tour_from(bench, symbols, "cross", 40000, {{"cross_loop", 0.9}, {"win_loop", 0.8}}));
+  bench.options.mispredict = 0.02;
+  bench.options.rename_stall = 0.3;
+
+  struct State {
+    uint64_t since = 0;
+    uint64_t cycle = ~uint64_t(0);
+    int row = -1;
+    int bank = -1;
+    uint64_t line = 0;
+    unsigned injected = 0;
+    std::map<uint64_t, unsigned> lines;  // upsets by younger block's line
+    uint64_t last_line = 0;
+  };
+  auto state = std::make_shared<State>();
+  PairMonitor monitor(bench);
+  monitor.attach();
+
+  // Only cross and cross_next are younger blocks whose set holds no other
+  // line, so the upset lands in the way that is read and checked.
+  std::pair<uint64_t, uint64_t> targets = {at(bench, symbols, "cross"), at(bench, symbols, "cross_next")};
+  monitor.on_pair = [&bench, state, targets, kInjections](const Block& older, const Block& younger) {
+    State& s = *state;
+    if (s.injected >= kInjections || s.row >= 0 || bench.now() < s.since + 400 || bench.finished()) return;
+    if (!older.correct || !younger.correct || older.line == younger.line) return;
+    if (younger.start_pc != targets.first && younger.start_pc != targets.second) return;
+    unsigned set_older = unsigned(older.line & 255), set_younger = unsigned(younger.line & 255);
+    if (set_older == set_younger) return;
+    s.cycle = bench.now();
+    s.row = int(set_younger);
+    s.bank = int((bench.pa_of(younger.context, younger.start_pc) >> 5) & 1);
+    s.line = younger.line;
+  };
+
+  bench.upset_hook = [&bench, state, kInjections](const char* name, int row, int width) {
+    State& s = *state;
+    if (s.row < 0) return -1;
+    if (bench.now() > s.cycle + 1) {
+      s.row = -1;
+      return -1;
+    }
+    std::string text = name;
+    if (!Bench::is_icache_data(text) || row != s.row || bank_of(text) != s.bank) return -1;
+    s.row = -1;
+    s.injected++;
+    s.lines[s.line]++;
+    s.last_line = s.line;
+    s.since = bench.now();
+    bench.note("upset in the younger block's data row " + std::to_string(row) + " of line " + hex(s.line));
+    if (s.injected == kInjections) bench.end_trace(6000);
+    return int(bench.random.range(0, uint64_t(width - 1)));
+  };
+
+  bench.execute("pair_parity_younger");
+  monitor.print("pair_parity_younger");
+  uint64_t errors = bench.final_register(reg::kParityErrors);
+  uint64_t info = bench.final_register(reg::kErrinfo);
+  std::printf("pair_parity_younger: %u upsets, CNT_PARITY_ERRORS %" PRIu64 ", ERRINFO %s\n", state->injected,
+              errors, hex(info).c_str());
+  monitor.require_port();
+  if (state->injected < kInjections)
+    bench.fail("only " + std::to_string(state->injected) + " upsets in a younger block's data row");
+  if (errors < state->injected)
+    bench.fail("CNT_PARITY_ERRORS reads " + std::to_string(errors) + " after " + std::to_string(state->injected) +
+               " upsets");
+  if (!(info & 1) || !((info >> 1) & 1))
+    bench.fail("ERRINFO " + hex(info) + " does not name a data array error");
+  uint64_t named = (info >> 6) & ((uint64_t(1) << 38) - 1);
+  if (named != state->last_line)
+    bench.fail("ERRINFO names line " + hex(named) + ", the last upset was in line " + hex(state->last_line));
+  for (const auto& [line, count] : state->lines)
+    if (bench.l2_requests(line) < count + 1)
+      bench.fail("line " + hex(line) + " was requested from L2 " + std::to_string(bench.l2_requests(line)) +
+                 " times after " + std::to_string(count) + " upsets");
+}
+
+// A snoop of the older or the younger line of a pair, sent in the cycle the
+// pair enters I1 or up to two cycles later. Rename is held from the snoop to
+// its ack and the line gets new bytes when the snoop is taken, so every
+// micro-op taken after the ack must carry them. Both blocks are retained,
+// so the snoop must resync before its ack.
+void pair_snoop(Bench& bench) {
+  const unsigned kRounds = 16;
+  legacy_only(bench);
+  Symbols symbols = symbols_of(bench);
+  bench.use_trace(tour_from(bench, symbols, "cross", 60000, {{"cross_loop", 0.8}, {"strad_loop", 0.8}}));
+  bench.options.mispredict = 0.02;
+  bench.options.rename_stall = 0.3;
+
+  struct State {
+    bool busy = false;
+    uint64_t since = 0;
+    uint64_t due = ~uint64_t(0);
+    uint64_t line = 0;
+    uint64_t accepted = 0;
+    unsigned rounds = 0;
+    unsigned younger_rounds = 0;
+  };
+  auto state = std::make_shared<State>();
+  PairMonitor monitor(bench);
+  monitor.attach();
+
+  monitor.on_pair = [&bench, state](const Block& older, const Block& younger) {
+    State& s = *state;
+    if (s.busy || bench.now() < s.since + 300 || bench.snoop_busy() || bench.trapped() || bench.finished()) return;
+    if (older.line == younger.line || !older.correct || !younger.correct) return;
+    s.busy = true;
+    bool young = s.rounds % 2;
+    s.line = young ? younger.line : older.line;
+    s.due = bench.now() + bench.random.range(0, 2);
+    bench.rename_hold = true;
+  };
+
+  bench.on_cycle = [&bench, state, kRounds] {
+    State& s = *state;
+    if (!s.busy || bench.now() < s.due) return;
+    s.due = ~uint64_t(0);
+    uint64_t line = s.line;
+    bench.note("snoop of line " + hex(line) + " behind a pair");
+    bench.send_snoop(
+        line,
+        [&bench, state, line] {
+          state->accepted = bench.now();
+          change_line(bench, line);
+        },
+        [&bench, state, kRounds] {
+          State& t = *state;
+          if (bench.last_resync_cycle() < t.accepted)
+            bench.fail("snoop of line " + hex(t.line) + " of a pair in flight was acked without a resync");
+          if (t.rounds % 2) t.younger_rounds++;
+          t.rounds++;
+          t.busy = false;
+          t.since = bench.now();
+          bench.rename_hold = false;
+          if (t.rounds == kRounds) bench.end_trace(4000);
+        });
+  };
+
+  bench.execute("pair_snoop");
+  monitor.print("pair_snoop");
+  std::printf("pair_snoop: %u snoops, %u of the younger block's line\n", state->rounds, state->younger_rounds);
+  monitor.require_port();
+  if (state->rounds < kRounds) bench.fail("only " + std::to_string(state->rounds) + " snoops behind a pair");
+}
+
+// A fence.i requested in the cycle a pair enters I1 or up to two cycles
+// later, over code with new bytes. Rename is held until the fence.i is done,
+// and the core then redirects.
+void pair_fence_i(Bench& bench) {
+  const unsigned kRounds = 8;
+  legacy_only(bench);
+  Symbols symbols = symbols_of(bench);
+  bench.use_trace(tour_from(bench, symbols, "cross", 60000, {{"cross_loop", 0.8}, {"win_loop", 0.8}}));
+  bench.options.mispredict = 0.02;
+  bench.options.rename_stall = 0.3;
+  std::set<uint64_t> lines = lines_of_trace(bench);
+
+  struct State {
+    bool busy = false;
+    uint64_t since = 0;
+    uint64_t due = ~uint64_t(0);
+    unsigned rounds = 0;
+  };
+  auto state = std::make_shared<State>();
+  PairMonitor monitor(bench);
+  monitor.attach();
+
+  monitor.on_pair = [&bench, state](const Block&, const Block&) {
+    State& s = *state;
+    if (s.busy || bench.now() < s.since + 500 || bench.trapped() || bench.finished() || !bench.fence_idle()) return;
+    s.busy = true;
+    s.due = bench.now() + bench.random.range(0, 2);
+  };
+
+  bench.on_cycle = [&bench, state, lines, kRounds] {
+    State& s = *state;
+    if (!s.busy || bench.now() < s.due) return;
+    s.due = ~uint64_t(0);
+    bench.rename_hold = true;
+    for (uint64_t line : lines) change_line(bench, line);
+    bench.note("fence.i behind a pair");
+    bench.request_fence_i([&bench, state, kRounds] {
+      bench.redirect_now();
+      bench.rename_hold = false;
+      State& t = *state;
+      t.rounds++;
+      t.busy = false;
+      t.since = bench.now();
+      if (t.rounds == kRounds) bench.end_trace(4000);
+    });
+  };
+
+  bench.execute("pair_fence_i");
+  monitor.print("pair_fence_i");
+  monitor.require_port();
+  if (state->rounds < kRounds) bench.fail("only " + std::to_string(state->rounds) + " fence.i rounds");
+}
+
+// A redirect 1 to 12 cycles after a pair enters I1, so that it meets the
+// pair in I2, P, X, D1, D2, the queue and rename. Planted mispredictions
+// add redirects at other points.
+void pair_redirect(Bench& bench) {
+  const unsigned kOffsets = 12;
+  const unsigned kEach = 3;
+  legacy_only(bench);
+  Symbols symbols = symbols_of(bench);
+  bench.use_trace(tour_from(bench, symbols, "win_a", 60000, {{"cross_loop", 0.8}, {"win_loop", 0.8}}));
+  bench.options.mispredict = 0.03;
+  bench.options.rename_stall = 0.25;
+
+  struct State {
+    uint64_t due = ~uint64_t(0);
+    uint64_t since = 0;
+    unsigned next = 0;
+    std::vector<unsigned> done = std::vector<unsigned>(12, 0);
+    unsigned placed = 0;
+  };
+  auto state = std::make_shared<State>();
+  PairMonitor monitor(bench);
+  monitor.attach();
+
+  monitor.on_pair = [&bench, state](const Block& older, const Block&) {
+    State& s = *state;
+    if (s.due != ~uint64_t(0) || bench.now() < s.since + 60 || !older.correct || bench.diverged() ||
+        bench.trapped() || bench.finished())
+      return;
+    s.due = bench.now() + s.next;
+  };
+
+  bench.on_cycle = [&bench, state, kOffsets, kEach] {
+    State& s = *state;
+    if (s.due == ~uint64_t(0) || bench.now() < s.due) return;
+    s.due = ~uint64_t(0);
+    s.since = bench.now();
+    if (bench.diverged() || bench.trapped() || bench.finished()) return;
+    bench.redirect_now();
+    bench.note("redirect " + std::to_string(s.next) + " cycles after a pair");
+    s.done[s.next]++;
+    s.placed++;
+    s.next = (s.next + 1) % kOffsets;
+    if (s.placed == kOffsets * kEach) bench.end_trace(4000);
+  };
+
+  bench.execute("pair_redirect");
+  monitor.print("pair_redirect");
+  monitor.require_port();
+  for (unsigned offset = 0; offset < kOffsets; offset++)
+    if (state->done[offset] < kEach)
+      bench.fail("only " + std::to_string(state->done[offset]) + " redirects " + std::to_string(offset) +
+                 " cycles after a pair");
+}
+
+// R16: the rotated loop with the micro-op cache on, entered through its jump.
+// The filter lets a block be built on its second legacy fetch, and in legacy
+// mode the taken target (the body) is probed, so after a few iterations every
+// block of the loop comes from the cache. The five keys of the loop and its
+// way out need at most a few legacy fetches each against some two thousand
+// iterations, so at least 90% of the correct-path micro-ops must come from
+// the cache. A loop whose body is never probed gets none.
+void pair_rotated_loop(Bench& bench) {
+  const double kShare = 90.0;
+  if (!bench.options.uoc) bench.fail("this test needs the micro-op cache on (--uoc on)");
+  Symbols symbols = symbols_of(bench);
+  uint64_t body = at(bench, symbols, "rot_body");
+  uint64_t test = at(bench, symbols, "rot_test");
+  bench.use_trace(tour_from(bench, symbols, "rot_outer", 30000, {{"rot_loop", 0.98}}));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0.2;
+
+  uint64_t cached = 0, legacy = 0, body_cached = 0;
+  PairMonitor monitor(bench);
+  monitor.attach();
+  monitor.on_uop = [&](const ModelUop& uop, const Block&, bool correct) {
+    if (!correct) return;
+    if (bench.last_path())
+      cached++;
+    else
+      legacy++;
+    if (uop.pc == body && bench.last_path()) body_cached++;
+  };
+
+  bench.execute("pair_rotated_loop");
+  monitor.print("pair_rotated_loop");
+  double share = cached + legacy ? 100.0 * double(cached) / double(cached + legacy) : 0;
+  std::printf("pair_rotated_loop: %.1f%% of %" PRIu64 " micro-ops from the micro-op cache (at least %.0f%%), body "
+              "from the cache %" PRIu64 " times, %" PRIu64 " pairs of test and body into I1\n",
+              share, cached + legacy, kShare, body_cached, monitor.count(test, body));
+  monitor.require_port();
+  if (share < kShare)
+    bench.fail("only " + std::to_string(share) + "% of the rotated loop's micro-ops came from the micro-op cache");
+  if (body_cached < 100)
+    bench.fail("the loop body came from the micro-op cache only " + std::to_string(body_cached) + " times");
+}
+
+struct PairTest {
+  const char* name;
+  void (*body)(Bench&);
+};
+
+const PairTest kPairTests[] = {
+    {"pair_window", pair_window},
+    {"pair_line_halves", pair_line_halves},
+    {"pair_line_cross", pair_line_cross},
+    {"pair_page_cross", pair_page_cross},
+    {"pair_replay_older", pair_replay_older},
+    {"pair_replay_younger", pair_replay_younger},
+    {"pair_double_miss", pair_double_miss},
+    {"pair_parity_younger", pair_parity_younger},
+    {"pair_snoop", pair_snoop},
+    {"pair_fence_i", pair_fence_i},
+    {"pair_redirect", pair_redirect},
+    {"pair_straddle", pair_straddle},
+    {"pair_empty_block", pair_empty_block},
+    {"pair_tight_loop", pair_tight_loop},
+    {"pair_rotated_loop", pair_rotated_loop},
+};
+
+}  // namespace
+
+std::vector<std::string> pair_tests() {
+  std::vector<std::string> names;
+  for (const PairTest& test : kPairTests) names.push_back(test.name);
+  return names;
+}
+
+bool run_pair_test(const Options& options, int argc, char** argv, int& status) {
+  const PairTest* test = nullptr;
+  for (const PairTest& each : kPairTests)
+    if (options.test == each.name) test = &each;
+  if (!test) return false;
+  if (options.elf.empty()) {
+    std::printf("FAIL %s: the test needs its program (--elf)\n", options.test.c_str());
+    status = 1;
+    return true;
+  }
+  Bench bench(options, argc, argv);
+  bench.load_elf_only(options.elf);
+  test->body(bench);
+  if (!bench.done()) bench.fail("test ended before its trace");
+  bench.summary();
+  status = 0;
+  return true;
+}
+
+}  // namespace harness
