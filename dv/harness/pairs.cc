@@ -108,6 +108,11 @@ int bank_of(const std::string& name) {
   return found == std::string::npos ? -1 : std::atoi(name.c_str() + found + 7);
 }
 
+int way_of(const std::string& name) {
+  size_t found = name.find("g_way[");
+  return found == std::string::npos ? -1 : std::atoi(name.c_str() + found + 6);
+}
+
 // TRANSLATED PAGES
 // In ASID 1 the code pages 0x10 to 0x1f map to a permutation of PA pages
 // 0x30 to 0x3f, so two neighbouring VA pages are never neighbours in PA.
@@ -527,9 +532,9 @@ void pair_double_miss(Bench& bench) {
   if (state->both_pairs == 0) bench.fail("the two blocks never entered I1 together with both lines absent");
 }
 
-// A single upset in the data row that the younger block of a pair reads, in
-// the cycle the pair enters I1. The younger block misses and is fetched
-// again from L2, and the stream stays whole.
+// An upset in the data row that the younger block of a pair reads, from the
+// cycle the pair enters I1. The younger block misses and is fetched again
+// from L2, and the stream stays whole.
 void pair_parity_younger(Bench& bench) {
   const unsigned kInjections = 8;
   legacy_only(bench);
@@ -543,6 +548,7 @@ void pair_parity_younger(Bench& bench) {
     uint64_t cycle = ~uint64_t(0);
     int row = -1;
     int bank = -1;
+    std::set<int> ways;
     uint64_t line = 0;
     unsigned injected = 0;
     std::map<uint64_t, unsigned> lines;  // upsets by younger block's line
@@ -558,6 +564,7 @@ void pair_parity_younger(Bench& bench) {
   monitor.on_pair = [&bench, state, targets, kInjections](const Block& older, const Block& younger) {
     State& s = *state;
     if (s.injected >= kInjections || s.row >= 0 || bench.now() < s.since + 400 || bench.finished()) return;
+    s.ways.clear();
     if (!older.correct || !younger.correct || older.line == younger.line) return;
     if (younger.start_pc != targets.first && younger.start_pc != targets.second) return;
     unsigned set_older = unsigned(older.line & 255), set_younger = unsigned(younger.line & 255);
@@ -568,22 +575,31 @@ void pair_parity_younger(Bench& bench) {
     s.line = younger.line;
   };
 
+  // The first read may be of a mispredicted way, which holds no line of
+  // this set and is never checked, so the row is upset once in every way
+  // read within eight cycles, and the way that holds the line is among them.
   bench.upset_hook = [&bench, state, kInjections](const char* name, int row, int width) {
     State& s = *state;
     if (s.row < 0) return -1;
-    if (bench.now() > s.cycle + 1) {
+    if (bench.now() > s.cycle + 8) {
       s.row = -1;
+      s.ways.clear();
       return -1;
     }
     std::string text = name;
     if (!Bench::is_icache_data(text) || row != s.row || bank_of(text) != s.bank) return -1;
-    s.row = -1;
-    s.injected++;
-    s.lines[s.line]++;
-    s.last_line = s.line;
-    s.since = bench.now();
-    bench.note("upset in the younger block's data row " + std::to_string(row) + " of line " + hex(s.line));
-    if (s.injected == kInjections) bench.end_trace(6000);
+    int way = way_of(text);
+    if (s.ways.count(way)) return -1;
+    s.ways.insert(way);
+    if (s.ways.size() == 1) {
+      s.injected++;
+      s.lines[s.line]++;
+      s.last_line = s.line;
+      s.since = bench.now();
+      if (s.injected == kInjections) bench.end_trace(6000);
+    }
+    bench.note("upset in way " + std::to_string(way) + " of the younger block's data row " + std::to_string(row) +
+               " of line " + hex(s.line));
     return int(bench.random.range(0, uint64_t(width - 1)));
   };
 
