@@ -844,6 +844,159 @@ void pair_rotated_loop(Bench& bench) {
     bench.fail("the loop body came from the micro-op cache only " + std::to_string(body_cached) + " times");
 }
 
+// C1: U1 hands a block sent to the legacy path right behind a micro-op
+// cache hit the hit's dangling halfword and its instruction cache pointer.
+// Here stale_a hits, and the ITLB holds the lookup of the next page so that
+// the block after it waits in front of U1. Meanwhile a snoop of stale_m's
+// line finds a flipped tag in every way of the set, which drops stale_a's
+// line too and with it the entries of stale_a and of the block after it.
+// That block then goes to the legacy path with the pointer of a line that
+// is gone, and must never be built from it (the inclusion and stale carry
+// assertions watch every commit). Every other round then snoops stale_a's
+// line with a new straddler, so that an entry built from the stale pointer
+// would deliver the old bytes.
+void uoc_stale_carry(Bench& bench) {
+  const unsigned kRounds = 12;
+  const unsigned kValidRounds = 4;
+  const uint64_t kHold = 20;
+  const int kTagBits = 30;
+  if (!bench.options.uoc) bench.fail("this test needs the micro-op cache on (--uoc on)");
+  Symbols symbols = symbols_of(bench);
+  uint64_t head = at(bench, symbols, "stale_a");
+  uint64_t straddler = at(bench, symbols, "stale_strad");
+  uint64_t armed = at(bench, symbols, "stale_m_armed") + 2;
+  uint64_t held_vpn = (straddler + 2) >> 12;
+  uint64_t snoop_line = at(bench, symbols, "stale_m") >> 6;
+  uint64_t head_line = head >> 6;
+  int set = int(head_line & 255);
+  bench.use_trace(tour_from(bench, symbols, "stale_m", 40000, {}));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0.1;
+  bench.write_register(reg::kCtrl, 0x3);  // UOC_EN and GATE_EN, so every legacy block may be built
+  bench.write_register(reg::kBkpt0, armed | reg::kBkptEnable);
+
+  enum class Step { kIdle, kHold, kSnoop, kRelease, kCheck, kChange };
+  struct State {
+    Step step = Step::kIdle;
+    uint64_t since = 0;
+    uint64_t at = 0;
+    bool request = false;
+    uint64_t vpn = 0;
+    uint64_t head_cached = 0;  // cycle the head's first micro-op last came from the cache
+    uint64_t resyncs = 0;
+    bool accepted = false;
+    bool flip = false;  // the snoop that drops the line by its tag parity
+    bool resynced = false;
+    std::set<int> flipped;
+    unsigned rounds = 0;
+    unsigned valid = 0;
+    unsigned changes = 0;
+  };
+  auto state = std::make_shared<State>();
+  PairMonitor monitor(bench);
+  monitor.attach();
+
+  monitor.after_sample = [&bench, state] {
+    Vtk_frontend& d = bench.dut();
+    state->request = d.itlb_req_valid_o;
+    state->vpn = d.itlb_req_vpn_o;
+  };
+
+  monitor.on_uop = [&bench, state, head, straddler](const ModelUop& uop, const Block&, bool correct) {
+    State& s = *state;
+    if (!correct) return;
+    if (uop.pc == head && bench.last_path()) s.head_cached = bench.now();
+    if (uop.pc != straddler || s.step != Step::kCheck) return;
+    bool fresh = s.head_cached + 200 > s.at && s.head_cached < s.at;
+    if (fresh && !s.resynced && !bench.last_path()) s.valid++;
+    s.rounds++;
+    s.since = bench.now();
+    s.step = s.rounds % 2 ? Step::kChange : Step::kIdle;
+  };
+
+  // A lookup is taken only from the cycle after it is seen, so that the
+  // lookup of the held page can be kept waiting from its first cycle.
+  bench.itlb_ready = 0;
+  bench.on_cycle = [&bench, state, held_vpn, snoop_line, head_line, straddler, kRounds, kHold] {
+    State& s = *state;
+    bool held = s.request && s.vpn == held_vpn;
+    switch (s.step) {
+      case Step::kIdle:
+        if (held && s.rounds < kRounds && bench.now() > s.since + 200 && !bench.snoop_busy() && !bench.trapped()) {
+          s.step = Step::kHold;
+          s.at = bench.now();
+        }
+        break;
+      case Step::kHold:
+        if (bench.now() < s.at + kHold || bench.snoop_busy()) break;
+        s.step = Step::kSnoop;
+        s.accepted = false;
+        s.flip = true;
+        s.flipped.clear();
+        bench.note("snoop of the legacy-only block's line while the next page waits");
+        bench.send_snoop(
+            snoop_line,
+            [&bench, state] {
+              state->accepted = true;
+              state->resyncs = bench.resyncs();
+            },
+            [&bench, state] {
+              state->resynced = bench.resyncs() != state->resyncs;
+              state->step = Step::kRelease;
+              state->at = bench.now() + 2;
+            });
+        break;
+      case Step::kRelease:
+        if (bench.now() >= s.at) s.step = Step::kCheck;
+        break;
+      case Step::kChange: {
+        if (bench.snoop_busy()) break;
+        s.step = Step::kSnoop;
+        s.flip = false;
+        s.changes++;
+        bench.rename_hold = true;
+        bench.send_snoop(
+            head_line,
+            [&bench, straddler] {
+              uint16_t low = bench.memory.halfword(straddler);
+              low ^= uint16_t(1) << 7;
+              bench.memory.write(straddler, {uint8_t(low), uint8_t(low >> 8)});
+            },
+            [&bench, state, kRounds] {
+              bench.rename_hold = false;
+              state->step = Step::kIdle;
+              state->since = bench.now();
+              if (state->rounds >= kRounds) bench.end_trace(4000);
+            });
+        break;
+      }
+      default:
+        break;
+    }
+    bool hold = held && (s.step == Step::kHold || s.step == Step::kSnoop || s.step == Step::kRelease);
+    bench.itlb_ready = s.request && !hold ? 1 : 0;
+  };
+
+  bench.upset_hook = [&bench, state, set, kTagBits](const char* name, int row, int) {
+    State& s = *state;
+    std::string text = name;
+    if (s.step != Step::kSnoop || !s.flip || !s.accepted) return -1;
+    if (text.find(".u_tag.") == std::string::npos || bank_of(text) != (set & 1) || row != set / 2) return -1;
+    if (!s.flipped.insert(way_of(text)).second) return -1;
+    return int(bench.random.range(0, kTagBits - 1));
+  };
+
+  bench.execute("uoc_stale_carry");
+  monitor.print("uoc_stale_carry");
+  std::printf("uoc_stale_carry: %u rounds, %u with the head from the cache, no resync and the next block on the "
+              "legacy path, %u snoops with a new straddler\n",
+              state->rounds, state->valid, state->changes);
+  if (state->rounds < kRounds) bench.fail("only " + std::to_string(state->rounds) + " rounds");
+  if (state->valid < kValidRounds)
+    bench.fail("only " + std::to_string(state->valid) + " rounds in which the block after a cache hit went to the "
+               "legacy path behind a snoop that dropped the hit's line");
+}
+
 struct PairTest {
   const char* name;
   void (*body)(Bench&);
@@ -865,6 +1018,7 @@ const PairTest kPairTests[] = {
     {"pair_empty_block", pair_empty_block},
     {"pair_tight_loop", pair_tight_loop},
     {"pair_rotated_loop", pair_rotated_loop},
+    {"uoc_stale_carry", uoc_stale_carry},
 };
 
 }  // namespace

@@ -236,3 +236,26 @@ young_d:
 young_loop:
 	W bne	a0, zero, young_a
 	W jal	x0, strad_a
+
+# STALE CARRY POINTER
+# stale_m is legacy-only (an armed address on the second halfword of
+# stale_m_armed) and jumps to stale_a, the last window of page 0x1c, which
+# leaves the first half of stale_strad dangling for the block on page 0x1d.
+# The lines of stale_m and stale_a share set 0x3f.
+	.org	0x8fc0
+stale_m:
+	W addi	a1, a1, 1
+stale_m_armed:
+	W addi	a2, a2, 1
+	W jal	x0, stale_a
+	.org	0xcfe0
+stale_a:
+	.rept	7
+	W addi	a3, a3, 1
+	.endr
+	c.addi	a4, 1
+stale_strad:
+	W addi	a5, a5, 1		# halfword 15, into page 0x1d
+	c.addi	a4, 1
+	W addi	a6, a6, 1
+	W jal	x0, stale_m
