@@ -21,6 +21,7 @@ module tk_frontend
     output logic mon_stream_hit_o,     // U1 sends a block to the micro-op cache
     output logic mon_fetch_o,          // the instruction cache takes a block into I1
     output seq_t mon_fetch_seq_o,
+    output logic mon_fetch_pair_o,     // it takes the second block of a pair with it
     output logic mon_gated_o,
     output logic mon_forced_o,
     output logic mon_wdog_trip_o,
@@ -123,11 +124,12 @@ module tk_frontend
   logic read_ready;
   logic [1:0] legacy_valid;
   fetch_t [1:0] legacy;
+  logic [1:0] legacy_stale;
 
   // U1 TO INSTRUCTION CACHE
-  logic fetch_valid;
-  logic fetch_ready;
-  fetch_t fetch;
+  logic [FETCH_WIDTH-1:0] fetch_valid;
+  fetch_t [FETCH_WIDTH-1:0] fetch;
+  logic [FETCH_WIDTH-1:0] fetch_take;
 
   // PACKER TO WRITE ORDER
   logic pack_valid;
@@ -138,7 +140,7 @@ module tk_frontend
 
   // BUILD
   logic [DECODE_WIDTH-1:0] build_valid;
-  logic [1:0] build_done_valid;
+  logic [DONE_WIDTH-1:0] build_done_valid;
   logic slot_req;
   logic slot_grant;
   logic uoc_built;
@@ -150,8 +152,8 @@ module tk_frontend
   logic [1:0] uoc_hits;
 
   // INSTRUCTION CACHE TO ALIGNER
-  logic window_valid;
-  window_t window;
+  logic [FETCH_WIDTH-1:0] window_valid;
+  window_t [FETCH_WIDTH-1:0] window;
   logic window_credit;
 
   // ALIGNER TO DECODER
@@ -162,8 +164,8 @@ module tk_frontend
   // DECODER TO QUEUE
   logic [DECODE_WIDTH-1:0] dec_valid;
   uop_t [DECODE_WIDTH-1:0] dec_uop;
-  logic [1:0] dec_done_valid;
-  seq_t [1:0] dec_done_seq;
+  logic [DONE_WIDTH-1:0] dec_done_valid;
+  seq_t [DONE_WIDTH-1:0] dec_done_seq;
   logic dec_ready;
   logic [DELIVER_WIDTH-1:0] wr_valid;
   uop_t [DELIVER_WIDTH-1:0] wr_uop;
@@ -201,6 +203,8 @@ module tk_frontend
 
   // GATING, WAKE AND WATCHDOG
   localparam int unsigned LEGACY_COUNT_W = $clog2(FTQ_ENTRIES + 1);
+  localparam int unsigned SEND_COUNT_W = 2;  // blocks U1 sends to the legacy path, 0 to 2
+  localparam int unsigned DONE_COUNT_W = $clog2(DONE_WIDTH + 1);
 
   typedef logic [LEGACY_COUNT_W-1:0] legacy_count_t;
 
@@ -209,6 +213,8 @@ module tk_frontend
   logic legacy_idle;
   legacy_count_t legacy_count_q;
   legacy_count_t legacy_count_d;
+  logic [SEND_COUNT_W-1:0] legacy_sent;
+  logic [DONE_COUNT_W-1:0] legacy_done;
   logic miss_open;
   logic fill_write;
   logic ftq_pending;
@@ -261,17 +267,42 @@ module tk_frontend
       .snoop_check_hit_o  (snoop_check_hit)
   );
 
+  // TIE-OFFS UNTIL THE PAIR PATH LANDS
+  // The instruction cache still takes one block and sends one window per
+  // cycle, and the decoder reports two blocks, so the upper slots stay empty.
+  logic fetch_ready;
+  logic [1:0] decoder_done_valid;
+  seq_t [1:0] decoder_done_seq;
+
+  assign fetch_take[0] = fetch_valid[0] && fetch_ready;
+  assign fetch_take[FETCH_WIDTH-1:1] = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *) logic unused_fetch_pair;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_fetch_pair = ^fetch[FETCH_WIDTH-1:1];
+
+  assign window_valid[FETCH_WIDTH-1:1] = '0;
+  assign window[FETCH_WIDTH-1:1] = '0;
+
+  always_comb begin
+    dec_done_valid = '0;
+    dec_done_seq = '0;
+    dec_done_valid[1:0] = decoder_done_valid;
+    dec_done_seq[1:0] = decoder_done_seq;
+  end
+
   tk_icache u_icache (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .flush_i             (flush),
-      .fetch_valid_i       (fetch_valid),
+      .fetch_valid_i       (fetch_valid[0]),
       .fetch_ready_o       (fetch_ready),
-      .fetch_i             (fetch),
+      .fetch_i             (fetch[0]),
       .wake_first_i        (wake_first),
       .data_clk_en_i       (ic_data_en),
-      .window_valid_o      (window_valid),
-      .window_o            (window),
+      .window_valid_o      (window_valid[0]),
+      .window_o            (window[0]),
       .window_credit_i     (window_credit),
       .l2_req_valid_o      (l2_req_valid_o),
       .l2_req_ready_i      (l2_req_ready_i),
@@ -323,8 +354,8 @@ module tk_frontend
       .clk_i          (aligner_clk),
       .rst_ni         (rst_ni),
       .flush_i        (flush),
-      .window_valid_i (window_valid),
-      .window_i       (window),
+      .window_valid_i (window_valid[0]),
+      .window_i       (window[0]),
       .window_credit_o(window_credit),
       .slot_valid_o   (slot_valid),
       .slot_o         (slot),
@@ -340,8 +371,8 @@ module tk_frontend
       .slot_ready_o(slot_ready),
       .uop_valid_o (dec_valid),
       .uop_o       (dec_uop),
-      .done_valid_o(dec_done_valid),
-      .done_seq_o  (dec_done_seq),
+      .done_valid_o(decoder_done_valid),
+      .done_seq_o  (decoder_done_seq),
       .uop_ready_i (dec_ready)
   );
 
@@ -353,6 +384,7 @@ module tk_frontend
       .flush_i         (flush),
       .uoc_en_i        (config_q.uoc_en),
       .force_legacy_i  (force_legacy),
+      .legacy_single_i (forced),
       .present_valid_i (present_valid),
       .present_i       (present),
       .present_take_o  (present_take),
@@ -368,9 +400,17 @@ module tk_frontend
       .read_ready_i    (read_ready),
       .legacy_valid_o  (legacy_valid),
       .legacy_o        (legacy),
+      .legacy_stale_o  (legacy_stale),
+      .evict_valid_i   (evict_valid),
+      .evict_set_i     (evict_set),
+      .evict_ways_i    (evict_ways),
+      .fencei_i        (fencei_flash),
+      .sfence_valid_i  (sfence_take),
+      .sfence_all_i    (sfence_all_i),
+      .sfence_asid_i   (sfence_asid_i),
       .fetch_valid_o   (fetch_valid),
-      .fetch_ready_i   (fetch_ready),
       .fetch_o         (fetch),
+      .fetch_take_i    (fetch_take),
       .i1_allow_i      (i1_allow),
       .dec_valid_i     (dec_valid),
       .dec_uop_i       (dec_uop),
@@ -395,13 +435,12 @@ module tk_frontend
   // BUILD INPUT
   // The build sees a decoder group only in the cycle the queue writes it.
   assign build_valid = dec_valid & {DECODE_WIDTH{dec_ready}};
-  assign build_done_valid = dec_done_valid & {2{dec_ready}};
+  assign build_done_valid = dec_done_valid & {DONE_WIDTH{dec_ready}};
 
   // LEGACY BLOCKS IN FLIGHT
-  // U1 sends at most one block per cycle to the legacy path, and the decoder
-  // reports each of them done exactly once, an empty or faulting block
-  // included, so the count is the number of legacy blocks anywhere from the
-  // issue queue to the decoder. Blocks that the instruction cache or the
+  // The decoder reports every block U1 sends to the legacy path done exactly
+  // once, an empty or faulting block included, so the count is the number of
+  // legacy blocks anywhere from the issue queue to the decoder. Blocks that the instruction cache or the
   // aligner drops after a fault are never reported, which keeps the count
   // above zero until the redirect that must follow. Nothing is sent or
   // reported in a flush cycle, and the flush empties the whole path.
@@ -409,8 +448,15 @@ module tk_frontend
   assign stream_hit = |read_valid;
 
   always_comb begin
-    legacy_count_d = legacy_count_q + legacy_count_t'(legacy_send) -
-        legacy_count_t'(build_done_valid[0]) - legacy_count_t'(build_done_valid[1]);
+    legacy_sent = '0;
+    for (int unsigned k = 0; k < 2; k++) begin
+      legacy_sent = legacy_sent + SEND_COUNT_W'(legacy_valid[k]);
+    end
+    legacy_done = '0;
+    for (int unsigned k = 0; k < DONE_WIDTH; k++) begin
+      legacy_done = legacy_done + DONE_COUNT_W'(build_done_valid[k]);
+    end
+    legacy_count_d = legacy_count_q + legacy_count_t'(legacy_sent) - legacy_count_t'(legacy_done);
     if (flush) begin
       legacy_count_d = '0;
     end
@@ -478,6 +524,7 @@ module tk_frontend
       .read_ready_o      (read_ready),
       .legacy_valid_i    (legacy_valid),
       .legacy_i          (legacy),
+      .legacy_stale_i    (legacy_stale),
       .window_valid_i    (window_valid),
       .window_i          (window),
       .build_valid_i     (build_valid),
@@ -601,10 +648,11 @@ module tk_frontend
 `ifndef SYNTHESIS
   assign mon_legacy_send_o   = legacy_send;
   assign mon_legacy_seq_o    = legacy[0].seq;
-  assign mon_legacy_switch_o = legacy_send && (present_take[1] || stream_mode);
+  assign mon_legacy_switch_o = legacy_send && (read_valid[0] || stream_mode);
   assign mon_stream_hit_o    = stream_hit;
-  assign mon_fetch_o         = fetch_valid && fetch_ready;
-  assign mon_fetch_seq_o     = fetch.seq;
+  assign mon_fetch_o         = fetch_take[0];
+  assign mon_fetch_seq_o     = fetch[0].seq;
+  assign mon_fetch_pair_o    = fetch_take[1];
   assign mon_gated_o         = gated;
   assign mon_forced_o        = forced;
   assign mon_wdog_trip_o     = wdog_trip;
@@ -613,11 +661,10 @@ module tk_frontend
   // ASSERTIONS
   `TK_ASSERT(uop_valid_contiguous_a, (uop_valid_o & (uop_valid_o + 1'b1)) == '0)
   `TK_ASSERT(legacy_count_bound_a, legacy_count_q <= legacy_count_t'(FTQ_ENTRIES))
-  `TK_ASSERT(
-      legacy_done_counted_a,
-      legacy_count_t'(build_done_valid[0]) + legacy_count_t'(build_done_valid[1]) <= legacy_count_q + legacy_count_t'(legacy_send))
+  `TK_ASSERT(legacy_done_counted_a,
+             legacy_count_t'(legacy_done) <= legacy_count_q + legacy_count_t'(legacy_sent))
   `TK_ASSERT(gated_legacy_empty_a, gated |-> legacy_idle && !(|slot_valid) && !(|dec_valid))
-  `TK_ASSERT(gated_no_fetch_a, gated |-> !fetch_valid)
+  `TK_ASSERT(gated_no_fetch_a, gated |-> fetch_valid == '0)
   `TK_ASSERT_KNOWN(uop_valid_known_a, uop_valid_o)
   `TK_ASSERT_KNOWN(pred_ready_known_a, pred_ready_o)
 
@@ -648,6 +695,62 @@ module tk_frontend
   end
 
   `TK_ASSERT(inclusion_a, inclusion_ok)
+
+  // STALE CARRY POINTER
+  // A block that takes a cached block's dangling halfword is built pointing
+  // at the icache way U1 read with the hit. Once an eviction notice has
+  // named that way, the way can hold another line, so no entry may be built
+  // for the block. The check follows the notices here, apart from the path
+  // controller, and looks at the build's commit.
+  ic_ptr_t carry_watch_ptr_q;
+  logic carry_watch_evicted_q;
+  logic [FTQ_DEPTH-1:0] carry_watch_row_q;  // by FTQ index: sent with an evicted pointer
+  logic [1:0] carry_watch_hit;
+  logic carry_watch_now;
+  logic commit_watch;
+
+  function automatic logic notice_names(input ic_ptr_t ptr);
+    return evict_valid && evict_set == ptr.set && evict_ways[ptr.way];
+  endfunction
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      carry_watch_hit[k] = read_valid[k] && lookup_info[k].carry_out;
+    end
+  end
+
+  assign carry_watch_now = carry_watch_evicted_q || notice_names(carry_watch_ptr_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_watch_ptr_q <= '0;
+      carry_watch_evicted_q <= 1'b0;
+      carry_watch_row_q <= '0;
+    end else begin
+      if (|read_valid) begin
+        carry_watch_ptr_q <= read_valid[1] ? lookup_info[1].ptr : lookup_info[0].ptr;
+        carry_watch_evicted_q <= read_valid[1] ? notice_names(lookup_info[1].ptr) :
+            notice_names(lookup_info[0].ptr);
+      end else begin
+        carry_watch_evicted_q <= carry_watch_now;
+      end
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (legacy_valid[k] && !flush) begin
+          carry_watch_row_q[legacy[k].seq[FTQ_INDEX_W-1:0]] <= legacy[k].uoc_carry &&
+              !(k == 0 && read_valid[0]) && carry_watch_now;
+        end
+      end
+    end
+  end
+
+  assign commit_watch = u_uop_cache.u_build.commit_o && u_uop_cache.u_build.commit_ok_i &&
+      u_uop_cache.u_build.prev_valid_q;
+
+  `TK_ASSERT(stale_carry_never_built_a, commit_watch |->
+             !carry_watch_row_q[u_uop_cache.u_build.seq_q[FTQ_INDEX_W-1:0]])
+  `TK_COVER(stale_carry_sent_c, legacy_valid[0] && legacy[0].uoc_carry && !read_valid[0] &&
+            carry_watch_now)
+  `TK_COVER(carry_hit_c, |carry_watch_hit)
 `endif
 
 endmodule

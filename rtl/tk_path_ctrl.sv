@@ -5,7 +5,7 @@ module tk_path_ctrl
   import tk_pkg::*;
 #(
     parameter int unsigned SETS = UC_SETS,
-    parameter int unsigned LEGACY_DEPTH = 2
+    parameter int unsigned LEGACY_DEPTH = 4
 ) (
     input logic clk_i,
     // The assertions sample the reset through disable iff.
@@ -17,6 +17,7 @@ module tk_path_ctrl
     // CONFIGURATION
     input logic uoc_en_i,
     input logic force_legacy_i,
+    input logic legacy_single_i,  // at most one block per cycle to the legacy path
 
     // FTQ PRESENTATION
     input  logic   [1:0] present_valid_i,
@@ -40,18 +41,28 @@ module tk_path_ctrl
     // LEGACY BLOCKS
     output logic   [1:0] legacy_valid_o,
     output fetch_t [1:0] legacy_o,
+    output logic   [1:0] legacy_stale_o,  // carried halfword's line was invalidated after U1 read it
+
+    // INVALIDATION
+    input logic                 evict_valid_i,
+    input logic  [IC_SET_W-1:0] evict_set_i,
+    input logic  [ IC_WAYS-1:0] evict_ways_i,
+    input logic                 fencei_i,
+    input logic                 sfence_valid_i,
+    input logic                 sfence_all_i,
+    input asid_t                sfence_asid_i,
 
     // INSTRUCTION CACHE ISSUE
-    output logic   fetch_valid_o,
-    input  logic   fetch_ready_i,
-    output fetch_t fetch_o,
-    input  logic   i1_allow_i,
+    output logic   [FETCH_WIDTH-1:0] fetch_valid_o,
+    output fetch_t [FETCH_WIDTH-1:0] fetch_o,
+    input  logic   [FETCH_WIDTH-1:0] fetch_take_i,
+    input  logic                     i1_allow_i,
 
     // DECODER GROUPS
     input  logic [DECODE_WIDTH-1:0] dec_valid_i,
     input  uop_t [DECODE_WIDTH-1:0] dec_uop_i,
-    input  logic [             1:0] dec_done_valid_i,
-    input  seq_t [             1:0] dec_done_seq_i,
+    input  logic [  DONE_WIDTH-1:0] dec_done_valid_i,
+    input  seq_t [  DONE_WIDTH-1:0] dec_done_seq_i,
     output logic                    dec_ready_o,
 
     // PACKER GROUPS
@@ -77,23 +88,30 @@ module tk_path_ctrl
 );
 
   localparam int unsigned BLOCKS = 2;
+  localparam int unsigned POP_W = $clog2(FETCH_WIDTH + 1);
   localparam int unsigned SET_INDEX_W = $clog2(SETS);
   localparam int unsigned PATH_ENTRIES = FTQ_DEPTH;
   localparam int unsigned PATH_INDEX_W = $clog2(PATH_ENTRIES);
   localparam int unsigned WAIT_W = $clog2(BUILD_WAIT_MAX + 1);
-  localparam int unsigned DONE_COUNT_W = PACK_DONE_W;
+  localparam int unsigned DEC_DONE_W = $clog2(DONE_WIDTH + 1);
+  localparam int unsigned DONE_COUNT_W = (PACK_DONE_W > DEC_DONE_W) ? PACK_DONE_W : DEC_DONE_W;
   localparam logic [WAIT_W-1:0] WAIT_LIMIT = WAIT_W'(BUILD_WAIT_MAX);
 
   typedef logic [PATH_INDEX_W-1:0] path_index_t;
   typedef logic [DONE_COUNT_W-1:0] done_count_t;
+  typedef logic [POP_W-1:0] pop_count_t;
 
   // PARAMETER CHECKS
   if (SETS < 4 || SETS > (1 << UC_SET_W) || (SETS & (SETS - 1)) != 0) begin : g_sets_check
     $error("SETS must be a power of two from 4 to %0d", 1 << UC_SET_W);
   end
 
-  if (LEGACY_DEPTH < 2) begin : g_depth_check
-    $error("LEGACY_DEPTH must be at least 2 to issue one block per cycle");
+  if (LEGACY_DEPTH < 2 * FETCH_WIDTH) begin : g_depth_check
+    $error("LEGACY_DEPTH must be at least %0d to issue a pair per cycle", 2 * FETCH_WIDTH);
+  end
+
+  if (FETCH_WIDTH != BLOCKS) begin : g_width_check
+    $error("the legacy issue queue offers exactly the two blocks U1 can send");
   end
 
   // U1 STATE
@@ -103,16 +121,24 @@ module tk_path_ctrl
   logic carry_out_q;
   logic [15:0] carry_bits_q;
   ic_ptr_t carry_ptr_q;
+  asid_t carry_asid_q;
+  logic carry_stale_q;  // not to build: the pointer may name another line now
+  logic carry_stale_d;
+  logic carry_load;
+  ic_ptr_t carry_load_ptr;
+  asid_t carry_load_asid;
 
   // U1 DECISION
   logic [BLOCKS-1:0] eligible;
   logic [BLOCKS-1:0] probe;
   logic [BLOCKS-1:0] hit;
   logic [BLOCKS-1:0] room;
+  logic second_legacy_ok;  // block 1 owes no probe behind a legacy block 0
   logic [BLOCKS-1:0] take_raw;  // before the build slot hold
   logic [BLOCKS-1:0] take;
   fetch_t [BLOCKS-1:0] routed;
-  logic legacy_room;
+  logic legacy_room_one;
+  logic legacy_room_two;
   logic hold;
 
   // LEGACY ISSUE QUEUE
@@ -122,9 +148,12 @@ module tk_path_ctrl
   logic [LEGACY_DEPTH-1:0] legacy_valid_d;
   logic [LEGACY_DEPTH-1:0] legacy_shifted;
   logic [LEGACY_DEPTH-1:0] legacy_free;  // first empty entry after the pop
-  logic legacy_push;
-  logic legacy_pop;
-  fetch_t legacy_in;
+  logic [LEGACY_DEPTH-1:0] legacy_free_next;  // the entry after it
+  logic [BLOCKS-1:0] legacy_push;  // by U1 block
+  logic [BLOCKS-1:0] legacy_in_valid;  // compacted from slot 0
+  fetch_t [BLOCKS-1:0] legacy_in;
+  pop_count_t pop_count;
+  logic pair_ok;
 
   // BUILD SLOT
   logic [WAIT_W-1:0] wait_q;
@@ -193,14 +222,19 @@ module tk_path_ctrl
   end
 
   // TAKE
-  // Block 1 goes only behind a block 0 that hit, so at most one block per
-  // cycle enters the legacy issue queue. The read queue's ready means room
-  // for two requests.
-  assign legacy_room = !legacy_valid_q[LEGACY_DEPTH-1];
-  assign room[0] = hit[0] ? read_ready_i : legacy_room;
-  assign room[1] = hit[1] || legacy_room;
+  // Behind a block 0 sent to the legacy path the mode is legacy, so block 1
+  // goes with it unless it is a taken target that must be probed first. That
+  // target waits a cycle and is probed as block 0. The read queue's ready
+  // means room for two requests, and the legacy room is judged on the
+  // registered queue, so no I1 take reaches the FTQ in the same cycle.
+  assign legacy_room_one = !legacy_valid_q[LEGACY_DEPTH-1];
+  assign legacy_room_two = !legacy_valid_q[LEGACY_DEPTH-2];
+  assign second_legacy_ok = !eligible[1] || present_i[1].sequential;
+  assign room[0] = hit[0] ? read_ready_i : legacy_room_one;
+  assign room[1] = hit[1] || (hit[0] ? legacy_room_one : legacy_room_two);
   assign take_raw[0] = present_valid_i[0] && room[0] && !flush_i;
-  assign take_raw[1] = take_raw[0] && hit[0] && present_valid_i[1] && room[1];
+  assign take_raw[1] = take_raw[0] && present_valid_i[1] && room[1] &&
+      (hit[0] || (second_legacy_ok && !legacy_single_i));
 
   assign hold = slot_req_i && wait_q == WAIT_LIMIT;
   assign take = hold ? '0 : take_raw;
@@ -221,12 +255,17 @@ module tk_path_ctrl
   end
 
   // READ REQUESTS AND LEGACY BLOCKS
+  // Legacy blocks are packed from slot 0, so a block 1 behind a hit goes in
+  // slot 0.
   assign read_valid_o = take & hit;
-  assign legacy_push = (take[0] && !hit[0]) || (take[1] && !hit[1]);
-  assign legacy_in = (take[0] && !hit[0]) ? routed[0] : routed[1];
+  assign legacy_push = take & ~hit;
+  assign legacy_in_valid[0] = |legacy_push;
+  assign legacy_in_valid[1] = &legacy_push;
+  assign legacy_in[0] = legacy_push[0] ? routed[0] : routed[1];
+  assign legacy_in[1] = routed[1];
 
-  assign legacy_valid_o = {1'b0, legacy_push};
-  assign legacy_o = {fetch_t'('0), legacy_in};
+  assign legacy_valid_o = legacy_in_valid;
+  assign legacy_o = legacy_in;
 
   // U1 STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -235,12 +274,14 @@ module tk_path_ctrl
       carry_out_q <= 1'b0;
       carry_bits_q <= '0;
       carry_ptr_q <= '0;
+      carry_asid_q <= '0;
     end else if (take[1]) begin
       stream_q <= hit[1];
       if (hit[1]) begin
         carry_out_q  <= lookup_info_i[1].carry_out;
         carry_bits_q <= lookup_info_i[1].carry_bits;
         carry_ptr_q  <= lookup_info_i[1].ptr;
+        carry_asid_q <= present_i[1].asid;
       end
     end else if (take[0]) begin
       stream_q <= hit[0];
@@ -248,9 +289,48 @@ module tk_path_ctrl
         carry_out_q  <= lookup_info_i[0].carry_out;
         carry_bits_q <= lookup_info_i[0].carry_bits;
         carry_ptr_q  <= lookup_info_i[0].ptr;
+        carry_asid_q <= present_i[0].asid;
       end
     end
   end
+
+  // STALE CARRY
+  // The entry that left the halfword can be invalidated, and its icache way
+  // refilled with another line, before the next block reaches U1. That block
+  // would then be built pointing at a way that no longer holds the
+  // halfword's line, so a later snoop of the line would miss the new entry.
+  // Every invalidation that could remove the entry marks the carry instead,
+  // and the mark travels with the block to its in-flight build row.
+  // Invalidations in the cycle the block is sent are seen by the build.
+  function automatic logic carry_invalidated(input ic_ptr_t ptr, input asid_t asid);
+    return (evict_valid_i && evict_set_i == ptr.set && evict_ways_i[ptr.way]) || fencei_i ||
+        (sfence_valid_i && (sfence_all_i || sfence_asid_i == asid));
+  endfunction
+
+  assign carry_load = (take[1] && hit[1]) || (take[0] && hit[0] && !take[1]);
+  assign carry_load_ptr = (take[1] && hit[1]) ? lookup_info_i[1].ptr : lookup_info_i[0].ptr;
+  assign carry_load_asid = (take[1] && hit[1]) ? present_i[1].asid : present_i[0].asid;
+
+  always_comb begin
+    if (carry_load) begin
+      carry_stale_d = carry_invalidated(carry_load_ptr, carry_load_asid);
+    end else begin
+      carry_stale_d = carry_stale_q || carry_invalidated(carry_ptr_q, carry_asid_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_stale_q <= 1'b0;
+    end else begin
+      carry_stale_q <= carry_stale_d;
+    end
+  end
+
+  // Only block 0 takes the carry register. Block 1 takes block 0's halfword
+  // in the cycle of the hit, and a legacy block in slot 1 never has one.
+  assign legacy_stale_o[0] = legacy_push[0] && routed[0].uoc_carry && carry_stale_q;
+  assign legacy_stale_o[1] = 1'b0;
 
   assign stream_mode_o = stream_q;
 
@@ -258,35 +338,52 @@ module tk_path_ctrl
   always_comb begin
     lookups_o = '0;
     hits_o = '0;
+    lookups_o = 2'(take[0] && probe[0]) + 2'(take[1] && probe[1] && hit[0]);
     for (int unsigned k = 0; k < BLOCKS; k++) begin
-      lookups_o = lookups_o + 2'(take[k] && probe[k]);
       hits_o = hits_o + 2'(take[k] && hit[k]);
     end
   end
 
   // LEGACY ISSUE QUEUE
-  // Entry 0 drives I1 from a flop, so the first I1 of a block follows its U1
-  // by one cycle.
-  assign fetch_valid_o = legacy_valid_q[0] && i1_allow_i;
-  assign fetch_o = legacy_entry_q[0];
-  assign legacy_pop = fetch_valid_o && fetch_ready_i;
+  // Entries 0 and 1 drive I1 from flops, so the first I1 of a block follows
+  // its U1 by one cycle. Entry 1 is offered only as the second block of a
+  // pair, whose reads the FTQ found not to collide.
+  assign pair_ok = legacy_valid_q[1] && legacy_entry_q[0].pair_next &&
+      legacy_entry_q[1].seq == legacy_entry_q[0].seq + seq_t'(1) &&
+      legacy_entry_q[0].fault == FAULT_NONE && legacy_entry_q[1].fault == FAULT_NONE;
+
+  assign fetch_valid_o[0] = legacy_valid_q[0] && i1_allow_i;
+  assign fetch_valid_o[1] = pair_ok && i1_allow_i;
+  assign fetch_o[0] = legacy_entry_q[0];
+  assign fetch_o[1] = legacy_entry_q[1];
+  assign pop_count = pop_count_t'(fetch_take_i[0]) + pop_count_t'(fetch_take_i[1]);
 
   always_comb begin
     legacy_shifted = legacy_valid_q;
     legacy_entry_d = legacy_entry_q;
-    if (legacy_pop) begin
+    if (pop_count == pop_count_t'(2)) begin
+      legacy_shifted = legacy_valid_q >> 2;
+      for (int unsigned i = 0; i + 2 < LEGACY_DEPTH; i++) begin
+        legacy_entry_d[i] = legacy_entry_q[i+2];
+      end
+    end else if (pop_count == pop_count_t'(1)) begin
       legacy_shifted = legacy_valid_q >> 1;
       for (int unsigned i = 0; i + 1 < LEGACY_DEPTH; i++) begin
         legacy_entry_d[i] = legacy_entry_q[i+1];
       end
     end
     legacy_free = ~legacy_shifted & {legacy_shifted[LEGACY_DEPTH-2:0], 1'b1};
+    legacy_free_next = {legacy_free[LEGACY_DEPTH-2:0], 1'b0};
 
     legacy_valid_d = legacy_shifted;
     for (int unsigned i = 0; i < LEGACY_DEPTH; i++) begin
-      if (legacy_push && legacy_free[i]) begin
+      if (legacy_in_valid[0] && legacy_free[i]) begin
         legacy_valid_d[i] = 1'b1;
-        legacy_entry_d[i] = legacy_in;
+        legacy_entry_d[i] = legacy_in[0];
+      end
+      if (legacy_in_valid[1] && legacy_free_next[i]) begin
+        legacy_valid_d[i] = 1'b1;
+        legacy_entry_d[i] = legacy_in[1];
       end
     end
     if (flush_i) begin
@@ -344,14 +441,20 @@ module tk_path_ctrl
     end
   end
 
-  assign dec_done_count = done_count_t'(dec_done_valid_i[0]) + done_count_t'(dec_done_valid_i[1]);
+  // Reports are contiguous from slot 0, so the count is a popcount
+  always_comb begin
+    dec_done_count = '0;
+    for (int unsigned k = 0; k < DONE_WIDTH; k++) begin
+      dec_done_count = dec_done_count + done_count_t'(dec_done_valid_i[k]);
+    end
+  end
 
   always_comb begin
     advance = '0;
     if (dec_accept) begin
       advance = dec_done_count;
     end else if (pack_accept) begin
-      advance = pack_done_i;
+      advance = done_count_t'(pack_done_i);
     end
     next_seq_d = flush_i ? ftq_next_seq_i : next_seq_q + seq_t'(advance);
   end
@@ -383,15 +486,22 @@ module tk_path_ctrl
   assign dec_held  = dec_group && !dec_ready_o && !flush_i;
   assign pack_held = pack_valid_i && !pack_ready_o && !flush_i;
 
-  // U1 takes blocks in order, block 1 only behind a hit
+  // U1 takes blocks in order. Behind a legacy block 0, block 1 goes only
+  // when it owes no probe, so a taken target is never fetched in a pair
+  // without having been looked up first.
   `TK_ASSERT(TakeFirstBeforeSecond, present_take_o[1] |-> present_take_o[0])
   `TK_ASSERT(TakeInOrder, take[0] |-> present_i[0].seq == u1_seq_q)
   `TK_ASSERT(TakeConsecutive, take[1] |-> present_i[1].seq == present_i[0].seq + seq_t'(1))
-  `TK_ASSERT(SecondOnlyBehindHit, take[1] |-> hit[0])
+  `TK_ASSERT(SecondProbedOrNotOwed, take[1] && !hit[0] |-> second_legacy_ok)
+  `TK_ASSERT(TargetProbedBeforeLegacy,
+             legacy_push[0] && eligible[0] && !present_i[0].sequential |-> probe[0])
   `TK_ASSERT(NoTakeInFlush, flush_i |-> take == '0)
   `TK_ASSERT(ReadSecondWithFirst, read_valid_o[1] |-> read_valid_o[0])
-  `TK_ASSERT(HandoffBehindHit,
-             legacy_push && legacy_in.after_uoc |-> legacy_in.sequential && (take[1] || stream_q))
+  `TK_ASSERT(HandoffBehindHit, legacy_in_valid[0] && legacy_in[0].after_uoc |->
+             legacy_in[0].sequential && (legacy_push[0] ? stream_q : hit[0]))
+  `TK_ASSERT(NoHandoffInPair, legacy_in_valid[1] |-> !legacy_in[1].after_uoc)
+  `TK_ASSERT(StaleOnlyWithCarry, legacy_stale_o[0] |-> legacy_in[0].uoc_carry)
+  `TK_ASSERT(StaleFromRegister, legacy_stale_o[0] |-> legacy_push[0] && stream_q)
   `TK_ASSERT(SecondProbeBehindFirst, lookup_valid_o[1] |-> lookup_valid_o[0])
 
   // A granted slot holds U1 for that cycle, and the grant comes within
@@ -404,13 +514,30 @@ module tk_path_ctrl
 
   // Legacy issue queue
   `TK_ASSERT(LegacyContiguous, ((legacy_valid_q + 1'b1) & legacy_valid_q) == '0)
-  `TK_ASSERT(LegacyPushRoom, legacy_push |-> legacy_room)
+  `TK_ASSERT(LegacyPushRoom, legacy_in_valid[0] |-> legacy_room_one)
+  `TK_ASSERT(LegacyPairRoom, legacy_in_valid[1] |-> legacy_room_two)
+  `TK_ASSERT(LegacyInContiguous, legacy_in_valid[1] |-> legacy_in_valid[0])
+  `TK_ASSERT(LegacyInConsecutive,
+             legacy_in_valid[1] |-> legacy_in[1].seq == legacy_in[0].seq + seq_t'(1))
   `TK_ASSERT(LegacyOneFree, $onehot0(legacy_free))
-  `TK_ASSERT(
-      LegacyInOrder,
-      legacy_valid_q[1] |-> legacy_entry_q[1].seq - legacy_entry_q[0].seq < seq_t'(FTQ_DEPTH))
-  `TK_ASSERT(FetchHold, fetch_valid_o && !fetch_ready_i && !flush_i |=> fetch_valid_o)
-  `TK_ASSERT(FetchStable, fetch_valid_o && !fetch_ready_i && !flush_i |=> $stable(fetch_o))
+  `TK_ASSERT(LegacyFreeAfterPush, legacy_in_valid[1] |-> |(legacy_free_next & ~legacy_shifted))
+  for (genvar i = 1; i < LEGACY_DEPTH; i++) begin : g_legacy_order
+    `TK_ASSERT(LegacyInOrder, legacy_valid_q[i] |->
+               legacy_entry_q[i].seq - legacy_entry_q[i-1].seq < seq_t'(FTQ_DEPTH) &&
+               legacy_entry_q[i].seq != legacy_entry_q[i-1].seq)
+  end
+
+  // I1 takes contiguously from slot 0, and slot 1 only as a pair
+  `TK_ASSERT(FetchTakeOffered, (fetch_take_i & ~fetch_valid_o) == '0)
+  `TK_ASSERT(FetchTakeContiguous, fetch_take_i[1] |-> fetch_take_i[0])
+  `TK_ASSERT(FetchSecondIsPair, fetch_valid_o[1] |-> fetch_valid_o[0] &&
+             fetch_o[0].pair_next && fetch_o[1].seq == fetch_o[0].seq + seq_t'(1) &&
+             fetch_o[0].fault == FAULT_NONE && fetch_o[1].fault == FAULT_NONE)
+  `TK_ASSERT(FetchHold, fetch_valid_o[0] && !fetch_take_i[0] && !flush_i |=> fetch_valid_o[0])
+  `TK_ASSERT(FetchStable,
+             fetch_valid_o[0] && !fetch_take_i[0] && !flush_i |=> $stable(fetch_o[0]))
+  `TK_ASSERT(FetchPairHold, fetch_valid_o[1] && !fetch_take_i[0] && !flush_i |=>
+             fetch_valid_o[1] && $stable(fetch_o[1]))
 
   // Write order. The owner's head group belongs to the oldest unwritten
   // block, and that block never passes U1, so the owner is never waiting on
@@ -425,9 +552,10 @@ module tk_path_ctrl
   `TK_ASSERT(GroupOwnerOnly, !(dec_accept && pack_accept))
   `TK_ASSERT(EmptyDecodeGroupEnds, dec_group && !dec_valid_i[0] |-> dec_done_valid_i[0])
   `TK_ASSERT(EmptyPackGroupEnds, pack_valid_i && !pack_uop_valid_i[0] |-> pack_done_i != '0)
-  `TK_ASSERT(
-      DoneInOrder,
-      dec_done_valid_i[1] |-> dec_done_valid_i[0] && dec_done_seq_i[1] == dec_done_seq_i[0] + seq_t'(1))
+  for (genvar k = 1; k < DONE_WIDTH; k++) begin : g_done_order
+    `TK_ASSERT(DoneInOrder, dec_done_valid_i[k] |-> dec_done_valid_i[k-1] &&
+               dec_done_seq_i[k] == dec_done_seq_i[k-1] + seq_t'(1))
+  end
   `TK_ASSERT(WritePathMatchesOwner, wr_valid_o[0] |-> wr_uop_o[0].path == owner)
   `TK_ASSERT(WriteContiguous, ((wr_valid_o + 1'b1) & wr_valid_o) == '0)
   `TK_ASSERT(DecodeHold, dec_held |=> dec_group || flush_i)
@@ -436,10 +564,16 @@ module tk_path_ctrl
   `TK_ASSERT_KNOWN(TakeKnown, present_take_o)
   `TK_ASSERT_KNOWN(ReadyKnown, {dec_ready_o, pack_ready_o, slot_grant_o})
   `TK_ASSERT_KNOWN(FetchValidKnown, fetch_valid_o)
+  `TK_ASSERT_KNOWN(FetchTakeKnown, fetch_take_i)
 
   `TK_COVER(CoverTakeBoth, take == 2'b11)
   `TK_COVER(CoverHitThenLegacy, take == 2'b11 && hit == 2'b01)
-  `TK_COVER(CoverCarryHandoff, legacy_push && legacy_in.uoc_carry)
+  `TK_COVER(CoverCarryHandoff, legacy_in_valid[0] && legacy_in[0].uoc_carry)
+  `TK_COVER(CoverTwoLegacy, legacy_in_valid[1])
+  `TK_COVER(CoverStaleCarry, legacy_stale_o[0])
+  `TK_COVER(CoverTargetWaits, take_raw[0] && !hit[0] && present_valid_i[1] && !second_legacy_ok)
+  `TK_COVER(CoverPairOffered, fetch_valid_o[1])
+  `TK_COVER(CoverPairTaken, fetch_take_i[1])
   `TK_COVER(CoverHoldForBuild, hold && take_raw[0])
   `TK_COVER(CoverEmptyPackGroup, pack_accept && !pack_uop_valid_i[0])
   `TK_COVER(CoverOwnerSwitch, (dec_accept || pack_accept) && $past(dec_accept) != dec_accept)

@@ -33,16 +33,17 @@ module tk_uop_cache
     // LEGACY BLOCKS
     input logic   [1:0] legacy_valid_i,
     input fetch_t [1:0] legacy_i,
+    input logic   [1:0] legacy_stale_i,
 
     // WINDOWS LEAVING THE INSTRUCTION CACHE
-    input logic    window_valid_i,
-    input window_t window_i,
+    input logic    [FETCH_WIDTH-1:0] window_valid_i,
+    input window_t [FETCH_WIDTH-1:0] window_i,
 
     // LEGACY MICRO-OPS ACCEPTED BY THE QUEUE
     input logic [DECODE_WIDTH-1:0] build_valid_i,
     input uop_t [DECODE_WIDTH-1:0] build_uop_i,
-    input logic [             1:0] build_done_valid_i,
-    input seq_t [             1:0] build_done_seq_i,
+    input logic [  DONE_WIDTH-1:0] build_done_valid_i,
+    input seq_t [  DONE_WIDTH-1:0] build_done_seq_i,
 
     // PACKER GROUPS
     output logic                     pack_valid_o,
@@ -180,6 +181,7 @@ module tk_uop_cache
       .filter_en_i       (filter_en_i),
       .legacy_valid_i    (legacy_valid_i),
       .legacy_i          (legacy_i),
+      .legacy_stale_i    (legacy_stale_i),
       .filter_hit_i      (filter_seen),
       .window_valid_i    (window_valid_i),
       .window_i          (window_i),

@@ -22,20 +22,21 @@ module tk_uop_cache_build
     /* verilator lint_off UNUSEDSIGNAL */
     input logic   [1:0] legacy_valid_i,
     input fetch_t [1:0] legacy_i,
+    input logic   [1:0] legacy_stale_i,  // carried halfword's line invalidated before U1 sent it
     input logic   [1:0] filter_hit_i,
 
     // WINDOWS
     // Only the pointers, the fault and the last halfword are kept.
-    input logic    window_valid_i,
-    input window_t window_i,
+    input logic    [FETCH_WIDTH-1:0] window_valid_i,
+    input window_t [FETCH_WIDTH-1:0] window_i,
 
     /* verilator lint_on UNUSEDSIGNAL */
 
     // LEGACY MICRO-OPS
     input logic [DECODE_WIDTH-1:0] build_valid_i,
     input uop_t [DECODE_WIDTH-1:0] build_uop_i,
-    input logic [             1:0] build_done_valid_i,
-    input seq_t [             1:0] build_done_seq_i,
+    input logic [  DONE_WIDTH-1:0] build_done_valid_i,
+    input seq_t [  DONE_WIDTH-1:0] build_done_seq_i,
 
     // INVALIDATION
     input logic                 evict_valid_i,
@@ -174,17 +175,17 @@ module tk_uop_cache_build
   logic [1:0] legacy_carry_ptr_hit;
   logic [1:0] legacy_carry_hit;
   logic [1:0] legacy_mark;
-  index_t window_index;
-  logic window_write;
-  logic window_ptr_now;
-  logic window_prev_now;
-  logic window_ptr_before;
-  logic window_prev_before;
-  logic window_hit_now;
-  logic window_hit_before;
-  logic window_mark;
-  logic window_prev_valid;
-  ic_ptr_t window_prev_ptr;
+  index_t [FETCH_WIDTH-1:0] window_index;
+  logic [FETCH_WIDTH-1:0] window_write;
+  logic [FETCH_WIDTH-1:0] window_ptr_now;
+  logic [FETCH_WIDTH-1:0] window_prev_now;
+  logic [FETCH_WIDTH-1:0] window_ptr_before;
+  logic [FETCH_WIDTH-1:0] window_prev_before;
+  logic [FETCH_WIDTH-1:0] window_hit_now;
+  logic [FETCH_WIDTH-1:0] window_hit_before;
+  logic [FETCH_WIDTH-1:0] window_mark;
+  logic [FETCH_WIDTH-1:0] window_prev_valid;
+  ic_ptr_t [FETCH_WIDTH-1:0] window_prev_ptr;
 
   always_comb begin
     for (int unsigned i = 0; i < ROWS; i++) begin
@@ -208,27 +209,32 @@ module tk_uop_cache_build
     assign legacy_carry_ptr_hit[k] = pointer_hit(carry_ptr[k], evict_set_i, evict_ways_i);
     assign legacy_carry_hit[k] = evict_valid_i && legacy_i[k].after_uoc &&
         legacy_i[k].uoc_carry && legacy_carry_ptr_hit[k];
-    assign legacy_mark[k] = fencei_i || bkpt_write_i || legacy_carry_hit[k] ||
+    assign legacy_mark[k] = fencei_i || bkpt_write_i || legacy_carry_hit[k] || legacy_stale_i[k] ||
         (sfence_valid_i && (sfence_all_i || legacy_i[k].asid == sfence_asid_i));
   end
 
   // Windows from the instruction cache
-  assign window_index = window_i.fetch.seq[INDEX_W-1:0];
-  assign window_write = window_valid_i && !flush_i && row_valid_q[window_index] &&
-      row_seq_q[window_index] == window_i.fetch.seq;
-  assign window_prev_valid = row_q[window_index].after_uoc ? row_q[window_index].prev_valid :
-      window_i.prev_valid;
-  assign window_prev_ptr = row_q[window_index].after_uoc ? row_q[window_index].prev_ptr :
-      window_i.prev_ptr;
-  assign window_ptr_now = pointer_hit(window_i.ptr, evict_set_i, evict_ways_i);
-  assign window_prev_now = pointer_hit(window_prev_ptr, evict_set_i, evict_ways_i);
-  assign window_ptr_before = pointer_hit(window_i.ptr, evict_prev_set_q, evict_prev_ways_q);
-  assign window_prev_before = pointer_hit(window_prev_ptr, evict_prev_set_q, evict_prev_ways_q);
-  assign window_hit_now = evict_valid_i &&
-      (window_ptr_now || (window_prev_valid && window_prev_now));
-  assign window_hit_before = evict_prev_valid_q &&
-      (window_ptr_before || (window_prev_valid && window_prev_before));
-  assign window_mark = window_hit_now || window_hit_before;
+  // The two windows of a pair belong to two blocks, so they fill two rows.
+  for (genvar k = 0; k < FETCH_WIDTH; k++) begin : g_window
+    assign window_index[k] = window_i[k].fetch.seq[INDEX_W-1:0];
+    assign window_write[k] = window_valid_i[k] && !flush_i && row_valid_q[window_index[k]] &&
+        row_seq_q[window_index[k]] == window_i[k].fetch.seq;
+    assign window_prev_valid[k] = row_q[window_index[k]].after_uoc ?
+        row_q[window_index[k]].prev_valid : window_i[k].prev_valid;
+    assign window_prev_ptr[k] = row_q[window_index[k]].after_uoc ?
+        row_q[window_index[k]].prev_ptr : window_i[k].prev_ptr;
+    assign window_ptr_now[k] = pointer_hit(window_i[k].ptr, evict_set_i, evict_ways_i);
+    assign window_prev_now[k] = pointer_hit(window_prev_ptr[k], evict_set_i, evict_ways_i);
+    assign window_ptr_before[k] = pointer_hit(window_i[k].ptr, evict_prev_set_q,
+                                              evict_prev_ways_q);
+    assign window_prev_before[k] = pointer_hit(window_prev_ptr[k], evict_prev_set_q,
+                                               evict_prev_ways_q);
+    assign window_hit_now[k] = evict_valid_i &&
+        (window_ptr_now[k] || (window_prev_valid[k] && window_prev_now[k]));
+    assign window_hit_before[k] = evict_prev_valid_q &&
+        (window_ptr_before[k] || (window_prev_valid[k] && window_prev_before[k]));
+    assign window_mark[k] = window_hit_now[k] || window_hit_before[k];
+  end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned k = 0; k < 2; k++) begin
@@ -247,11 +253,13 @@ module tk_uop_cache_build
         row_q[legacy_index[k]].last_halfword <= '0;
       end
     end
-    if (window_write) begin
-      row_q[window_index].ptr <= window_i.ptr;
-      row_q[window_index].prev_valid <= window_prev_valid;
-      row_q[window_index].prev_ptr <= window_prev_ptr;
-      row_q[window_index].last_halfword <= window_i.data[LAST_HALFWORD_LSB+:16];
+    for (int unsigned k = 0; k < FETCH_WIDTH; k++) begin
+      if (window_write[k]) begin
+        row_q[window_index[k]].ptr <= window_i[k].ptr;
+        row_q[window_index[k]].prev_valid <= window_prev_valid[k];
+        row_q[window_index[k]].prev_ptr <= window_prev_ptr[k];
+        row_q[window_index[k]].last_halfword <= window_i[k].data[LAST_HALFWORD_LSB+:16];
+      end
     end
   end
 
@@ -274,13 +282,15 @@ module tk_uop_cache_build
           row_mark_q[legacy_index[k]]      <= legacy_mark[k];
         end
       end
-      if (window_write) begin
-        row_seen_q[window_index] <= 1'b1;
-        if (window_i.fault != FAULT_NONE) begin
-          row_candidate_q[window_index] <= 1'b0;
-        end
-        if (window_mark || row_hit[window_index]) begin
-          row_mark_q[window_index] <= 1'b1;
+      for (int unsigned k = 0; k < FETCH_WIDTH; k++) begin
+        if (window_write[k]) begin
+          row_seen_q[window_index[k]] <= 1'b1;
+          if (window_i[k].fault != FAULT_NONE) begin
+            row_candidate_q[window_index[k]] <= 1'b0;
+          end
+          if (window_mark[k] || row_hit[window_index[k]]) begin
+            row_mark_q[window_index[k]] <= 1'b1;
+          end
         end
       end
     end
@@ -292,15 +302,16 @@ module tk_uop_cache_build
   logic open_q;
   seq_t open_seq_q;
   logic [DECODE_WIDTH-1:0] first_uop;
-  logic [1:0] empty_block;
+  logic [DONE_WIDTH-1:0] empty_block;
   logic [ROWS-1:0] row_ready;
   index_t [DECODE_WIDTH-1:0] uop_index;
-  index_t [1:0] done_index;
+  index_t [DONE_WIDTH-1:0] done_index;
   logic [DECODE_WIDTH-1:0] uop_eligible;
-  logic [1:0] empty_eligible;
+  logic [DONE_WIDTH-1:0] empty_eligible;
   seq_t last_seq;
   logic any_uop;
   logic last_done;
+  logic open_done;
 
   // Rows whose block may start a build
   assign row_ready = row_valid_q & row_seen_q & row_candidate_q & ~row_mark_q;
@@ -317,7 +328,7 @@ module tk_uop_cache_build
           row_seq_q[uop_index[i]] == build_uop_i[i].seq;
     end
 
-    for (int unsigned j = 0; j < 2; j++) begin
+    for (int unsigned j = 0; j < DONE_WIDTH; j++) begin
       empty_block[j] = build_done_valid_i[j] && !(open_q && build_done_seq_i[j] == open_seq_q);
       for (int unsigned i = 0; i < DECODE_WIDTH; i++) begin
         if (build_valid_i[i] && build_uop_i[i].seq == build_done_seq_i[j]) begin
@@ -336,8 +347,16 @@ module tk_uop_cache_build
         last_seq = build_uop_i[i].seq;
       end
     end
-    last_done = (build_done_valid_i[0] && build_done_seq_i[0] == last_seq) ||
-        (build_done_valid_i[1] && build_done_seq_i[1] == last_seq);
+    last_done = 1'b0;
+    open_done = 1'b0;
+    for (int unsigned j = 0; j < DONE_WIDTH; j++) begin
+      if (build_done_valid_i[j] && build_done_seq_i[j] == last_seq) begin
+        last_done = 1'b1;
+      end
+      if (build_done_valid_i[j] && build_done_seq_i[j] == open_seq_q) begin
+        open_done = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -349,8 +368,7 @@ module tk_uop_cache_build
     end else if (any_uop) begin
       open_q     <= !last_done;
       open_seq_q <= last_seq;
-    end else if (open_q && ((build_done_valid_i[0] && build_done_seq_i[0] == open_seq_q) ||
-                            (build_done_valid_i[1] && build_done_seq_i[1] == open_seq_q))) begin
+    end else if (open_q && open_done) begin
       open_q <= 1'b0;
     end
   end
@@ -374,8 +392,9 @@ module tk_uop_cache_build
   uop_t uop_q[MAX_UOPS];
 
   // CAPTURE START
-  // The first eligible block that begins in this group is taken, by slot,
-  // then a block with no micro-op.
+  // A group can end several blocks and begin another. Only the first
+  // eligible block that begins in it is taken, by slot, then the first block
+  // with no micro-op, and every other block of the group goes unbuilt.
   logic start_allowed;
   logic start;
   logic start_empty;
@@ -403,16 +422,14 @@ module tk_uop_cache_build
         start_seq = build_uop_i[i-1].seq;
       end
     end
-    if (!start) begin
-      if (empty_eligible[0]) begin
-        start = 1'b1;
+    for (int unsigned j = DONE_WIDTH; j > 0; j--) begin
+      if (!start && empty_eligible[j-1]) begin
         start_empty = 1'b1;
-        start_seq = build_done_seq_i[0];
-      end else if (empty_eligible[1]) begin
-        start = 1'b1;
-        start_empty = 1'b1;
-        start_seq = build_done_seq_i[1];
+        start_seq = build_done_seq_i[j-1];
       end
+    end
+    if (start_empty) begin
+      start = 1'b1;
     end
     start = start && start_allowed;
   end
@@ -443,6 +460,7 @@ module tk_uop_cache_build
   logic exception_seen;
   logic complete;
   logic too_many;
+  logic capture_done;
   line_count_t lines_next;
   logic carry_out_next;
 
@@ -467,9 +485,13 @@ module tk_uop_cache_build
         end
       end
     end
-    complete = capturing &&
-        ((build_done_valid_i[0] && build_done_seq_i[0] == capture_seq) ||
-         (build_done_valid_i[1] && build_done_seq_i[1] == capture_seq));
+    capture_done = 1'b0;
+    for (int unsigned j = 0; j < DONE_WIDTH; j++) begin
+      if (build_done_valid_i[j] && build_done_seq_i[j] == capture_seq) begin
+        capture_done = 1'b1;
+      end
+    end
+    complete = capturing && capture_done;
     too_many = count_next > MAX_UOPS_COUNT;
   end
 
@@ -699,6 +721,7 @@ module tk_uop_cache_build
   // ASSERTIONS
 `ifndef SYNTHESIS
   `TK_ASSERT(LegacySecondNeedsFirst, legacy_valid_i[1] |-> legacy_valid_i[0])
+  `TK_ASSERT(StaleNeedsCarry, legacy_valid_i[0] && legacy_stale_i[0] |-> legacy_i[0].uoc_carry)
   `TK_ASSERT(BuildValidContiguous, (build_valid_i & (build_valid_i + 1'b1)) == '0)
   `TK_ASSERT(BufferBound, count_q <= MAX_UOPS_COUNT)
   `TK_ASSERT(LinesBound, lines_q != '0 && int'(lines_q) <= int'(MAX_LINES))

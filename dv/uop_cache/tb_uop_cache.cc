@@ -117,8 +117,8 @@ constexpr unsigned kUopBits = 134;
 constexpr unsigned kKeyBits = 60;
 constexpr unsigned kHitBits = 38;
 constexpr unsigned kReadBits = 23;
-constexpr unsigned kFetchBits = 154;
-constexpr unsigned kWindowBits = 433;
+constexpr unsigned kFetchBits = 155;
+constexpr unsigned kWindowBits = 434;
 
 void put_uop(Bits& bits, unsigned slot, const Uop& uop) {
   Writer w(bits, (slot + 1) * kUopBits);
@@ -1072,6 +1072,7 @@ class Bench {
     w.put(1, block.legacy_only || block.bkpt_mask != 0);
     w.put(16, block.asid);
     w.put(1, block.xlate);
+    w.put(1, 0);  // pair_next, read only by the instruction cache
     w.put(1, flight.after_uoc);
     w.put(1, flight.uoc_carry);
     w.put(16, flight.uoc_carry_bits);

@@ -64,8 +64,8 @@ module tb_uop_cache
   localparam int unsigned KEY_BITS = 60;
   localparam int unsigned HIT_BITS = 38;
   localparam int unsigned READ_BITS = 23;
-  localparam int unsigned FETCH_BITS = 154;
-  localparam int unsigned WINDOW_T_BITS = 433;
+  localparam int unsigned FETCH_BITS = 155;
+  localparam int unsigned WINDOW_T_BITS = 434;
 
   if ($bits(uop_t) != UOP_BITS) begin : g_uop_layout
     $error("uop_t is %0d bits, the testbench expects %0d", $bits(uop_t), UOP_BITS);
@@ -84,6 +84,25 @@ module tb_uop_cache
   end
   if ($bits(window_t) != WINDOW_T_BITS) begin : g_window_layout
     $error("window_t is %0d bits, the testbench expects %0d", $bits(window_t), WINDOW_T_BITS);
+  end
+
+  // WIDENED INPUTS
+  // The testbench drives one window and two done reports per cycle, the
+  // first slots of the wider ports.
+  logic    [FETCH_WIDTH-1:0] window_valid;
+  window_t [FETCH_WIDTH-1:0] window;
+  logic    [ DONE_WIDTH-1:0] build_done_valid;
+  seq_t    [ DONE_WIDTH-1:0] build_done_seq;
+
+  always_comb begin
+    window_valid = '0;
+    window = '0;
+    window_valid[0] = window_valid_i;
+    window[0] = window_i;
+    build_done_valid = '0;
+    build_done_seq = '0;
+    build_done_valid[1:0] = build_done_valid_i;
+    build_done_seq[1:0] = build_done_seq_i;
   end
 
   tk_uop_cache #(
@@ -108,12 +127,13 @@ module tb_uop_cache
       .read_ready_o      (read_ready_o),
       .legacy_valid_i    (legacy_valid_i),
       .legacy_i          (legacy_i),
-      .window_valid_i    (window_valid_i),
-      .window_i          (window_i),
+      .legacy_stale_i    (2'b00),
+      .window_valid_i    (window_valid),
+      .window_i          (window),
       .build_valid_i     (build_valid_i),
       .build_uop_i       (build_uop_i),
-      .build_done_valid_i(build_done_valid_i),
-      .build_done_seq_i  (build_done_seq_i),
+      .build_done_valid_i(build_done_valid),
+      .build_done_seq_i  (build_done_seq),
       .pack_valid_o      (pack_valid_o),
       .pack_uop_valid_o  (pack_uop_valid_o),
       .pack_uop_o        (pack_uop_o),
