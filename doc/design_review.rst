@@ -180,10 +180,13 @@ built yet say so, and their tests are in the test plan for that unit.
        with the stale pointer and is built pointing at a way that no longer
        holds L, so a later snoop of L misses B's entry.
      - data corruption
-     - Give U1's carry register a not-to-build bit that every eviction notice
-       naming its pointer and every sfence.vma of its ASID set, and carry it
-       into B's in-flight row. Not fixed yet (README known issues).
-     - none yet
+     - U1's carry register has a not-to-build bit, set by every eviction
+       notice naming its pointer, by fence.i and by every sfence.vma of its
+       ASID or of all ASIDs. B carries it into its in-flight row, so B is
+       never built.
+     - assertion ``stale_carry_never_built_a`` in ``tk_frontend`` (follows
+       the notices apart from the path controller and checks every commit),
+       with cover ``stale_carry_sent_c``
    * - C2
      - When block 0 goes to the legacy path, block 1 waits, and one block per
        cycle issues to I1, so the legacy path stays at one block per cycle.

@@ -179,7 +179,16 @@ decided in order with the mode left by the block before it.
 - In legacy mode an eligible block that is not sequential (a taken target or
   the first block after a flush) is probed. A hit sends it to the micro-op
   cache and sets stream mode. Every other block goes to the legacy path.
-- When block 0 goes to the legacy path, block 1 waits for the next cycle.
+- When block 0 goes to the legacy path, block 1 goes with it unless it is
+  eligible and not sequential. Such a block owes a probe, so it waits and is
+  probed as block 0 in the next cycle. A taken target is therefore never
+  fetched inside a pair without having been looked up.
+
+Up to two blocks per cycle enter the legacy issue queue, which has four
+entries. Its room is judged from the registered queue, so no I1 take reaches
+the FTQ slots in the same cycle, and four entries let a pair enter while a
+pair leaves. While the watchdog forces legacy mode, U1 sends one block per
+cycle, because the watchdog counts ``FORCE`` by cycles with a legacy send.
 
 Block 0's carry-in is the carry-out of the last block sent to the micro-op
 cache when block 0 is sequential and stream mode holds, and 0 otherwise.
@@ -190,6 +199,19 @@ and icache pointer when it has one (``uoc_carry``). The aligner takes that
 halfword as its carry. The dangling halfword is held in the tag flops beside
 the carry-out flag, not in the data line, so that U1 hands it over in the
 same cycle without waiting for a data read.
+
+U1's carry register holds the halfword, its icache pointer, the ASID of the
+block that left it and a not-to-build bit. The entry that left the halfword
+can be invalidated, and its icache way refilled with another line, before
+the next block reaches U1. That block would then be built with a pointer to
+the wrong line, and a later snoop of the halfword's line would miss its
+entry. So the bit is set by every eviction notice that names the pointer's
+set and way, by fence.i and by every sfence.vma of the carry's ASID or of
+all ASIDs, and it is cleared only when a new hit loads the register. A block
+that takes the halfword from the register passes the bit to its in-flight
+row as the not-to-build mark (``legacy_stale``). Invalidations in the cycle
+the block is sent reach its row through the build's own compare. A block 1
+that takes block 0's halfword in the cycle of the hit needs no bit.
 
 A build's write slot is granted in a cycle in which U1 takes no block. U1
 grants at once when it has nothing to take, and otherwise after the request
@@ -206,8 +228,9 @@ Write order
 U1 records the path of every block by sequence number. The controller keeps
 the sequence number of the oldest unwritten block and accepts a group only
 from the path that owns it. A group is a set of micro-ops with the number of
-blocks that end in it. The decoder's group ends at most two blocks and the
-packer's at most six. The aligner never puts blocks whose sequence numbers
+blocks that end in it. The decoder's group ends up to ``DONE_WIDTH`` (five)
+blocks and the packer's up to six. The controller advances the oldest
+unwritten block by the number of reports. The aligner never puts blocks whose sequence numbers
 are not consecutive into one group, and neither does the packer, so a group
 never spans a block of the other path. A group with no micro-op (an empty
 block) is accepted without a write. After a flush the oldest unwritten block
@@ -244,10 +267,11 @@ Micro-op cache
 Build
 ~~~~~
 
-U1 reports every block it sends to the legacy path. The build keeps one row
-per FTQ index (the *in-flight table*) with the block's key, taken flag,
-ASID, pointers, dangling-halfword candidate and a not-to-build mark. The
-instruction cache's window output fills in the pointers and halfword 15. An
+U1 reports every block it sends to the legacy path, up to two per cycle. The
+build keeps one row per FTQ index (the *in-flight table*) with the block's
+key, taken flag, ASID, pointers, dangling-halfword candidate and a
+not-to-build mark. The instruction cache's windows, up to two per cycle,
+fill in the pointers and halfword 15 of their rows. An
 eviction notice marks every row whose pointers it names, and sfence.vma
 every row of its ASID. Because a window leaves the instruction cache one
 cycle after its I2, the window is also compared with the notice of the cycle
@@ -258,7 +282,12 @@ A block is a build candidate when ``UOC_EN`` is set, its reuse filter bit was
 set when U1 sent it (or ``FILTER_EN`` is clear), it is not legacy-only, it has
 no fault and builds are not stopped by sfence.vma. The build buffer captures
 the micro-ops of one candidate block as the queue accepts them, from its first
-micro-op to the decoder's done report. Its carry-in is taken from the first
+micro-op to the decoder's done report. A decoder group can hold the tail of
+one block, several short blocks and the head of another. The build starts
+only on the first candidate that begins in the group (by slot, then the first
+block with no micro-op) and takes only micro-ops of that block's sequence
+number, so the other blocks of the group are not built and no line mixes two
+blocks. Its carry-in is taken from the first
 micro-op's PC (a straddler lies in the previous window). Its carry-out is set
 when the block is not taken and its micro-ops stop at halfword 14, or it has
 none and ends at halfword 15.
