@@ -997,5 +997,6 @@ arrays.
 
 The top level also has outputs named ``mon_*_o`` that exist only in
 simulation (they are left out when ``SYNTHESIS`` is defined). They show the
-path controller's sends, the instruction cache's I1 and the gating and
+path controller's sends, the instruction cache's I1 (``mon_fetch_pair_o``
+when it takes the next block as the second of a pair) and the gating and
 watchdog state to a testbench, and are not part of this specification.
