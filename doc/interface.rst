@@ -988,10 +988,15 @@ The simulation models of the RAM macros call the C function
 A return value of 0 or more flips that bit of the row permanently, which is
 how a testbench injects parity errors. The function is provided by the
 testbench. ``name`` is the hierarchical name of the macro model. The
-instruction cache names its arrays ``g_way[N]`` with ``u_tag`` and ``u_data``
-below them. A tag row holds the tag in bits 29 to 0 and its parity bit
-above. The macros that make up one data row share its row number, and one
-flipped bit in a byte and its parity bit is always caught. The micro-op cache data banks
+instruction cache names its arrays ``g_way[N].g_bank[B].u_tag`` and
+``g_way[N].g_bank[B].u_data``, so a name gives the way, the bank and the
+array. Tag bank B holds the sets whose bit 0 is B, and set S sits in row
+S / 2 of bank S mod 2. Data bank B holds the 32-byte halves of the lines
+whose PA bit 5 is B, and set S sits in row S of each data bank. A tag row
+holds the tag in bits 29 to 0 and its parity bit in bit 30. The bits above
+are written as zeros and never checked, so a flip there is never seen. The
+macros that make up one data row share its row number, and one flipped bit
+in a byte and its parity bit is always caught. The micro-op cache data banks
 carry no parity, so upsets are injected only into the instruction cache's
 arrays.
 

@@ -65,7 +65,7 @@ module tk_icache
     output logic fill_write_o  // a fill writes the data RAMs this cycle
 );
 
-  localparam int unsigned DATA_ROW_W = IC_SET_W + 1;
+  localparam int unsigned BANKS = 2;
   localparam int unsigned CREDIT_W = $clog2(FETCH_BUF_DEPTH + 1);
 
   // PA WINDOW FIELDS
@@ -92,14 +92,23 @@ module tk_icache
   logic [IC_WAY_W-1:0] lookup_lru_way;
   logic [IC_WAYS-1:0] snoop_valid;
 
-  logic [IC_WAYS-1:0] tag_en;
+  logic [BANKS-1:0][IC_WAYS-1:0] tag_en;
   logic tag_we;
   logic [IC_SET_W-1:0] tag_set;
+  logic [BANKS-1:0][IC_WAYS-1:0][IC_TAG_W-1:0] tag_bank_rdata;
+  logic [BANKS-1:0][IC_WAYS-1:0] tag_bank_parity_ok;
   logic [IC_WAYS-1:0][IC_TAG_W-1:0] tag_rdata;
   logic [IC_WAYS-1:0] tag_parity_ok;
-  logic [IC_WAYS-1:0] data_en;
+  logic [IC_WAYS-1:0][IC_TAG_W-1:0] snoop_tag_rdata;
+  logic [IC_WAYS-1:0] snoop_tag_parity_ok;
+  logic [BANKS-1:0][IC_WAYS-1:0] data_en;
   logic data_we;
-  logic [DATA_ROW_W-1:0] data_row;
+  logic [IC_SET_W-1:0] data_set;
+  logic [BANKS-1:0][IC_SET_W-2:0] tag_row;
+  logic [BANKS-1:0][IC_SET_W-1:0] data_row;
+  logic data_bank;
+  logic [BANKS-1:0][WINDOW_BITS-1:0] data_bank_rdata;
+  logic [BANKS-1:0] data_bank_parity_ok;
   logic [WINDOW_BITS-1:0] data_rdata;
   logic data_parity_ok;
 
@@ -210,28 +219,35 @@ module tk_icache
     tag_we  = 1'b0;
     tag_set = i1_set;
     if (install) begin
-      tag_en  = way_onehot(miss_victim);
-      tag_we  = 1'b1;
+      tag_we = 1'b1;
       tag_set = miss_set;
+      tag_en[tag_set[0]] = way_onehot(miss_victim);
     end else if (snoop_grant) begin
-      tag_en  = '1;
       tag_set = snoop_line[IC_SET_W-1:0];
+      tag_en[tag_set[0]] = '1;
     end else if (i1_read) begin
-      tag_en = '1;
+      tag_en[tag_set[0]] = '1;
     end
   end
 
   always_comb begin
-    data_en  = '0;
-    data_we  = 1'b0;
-    data_row = {i1_set, i1_fetch.pa_window[0]};
+    data_en   = '0;
+    data_we   = 1'b0;
+    data_set  = i1_set;
+    data_bank = i1_fetch.pa_window[0];
     if (fill_grant) begin
-      data_en  = way_onehot(miss_victim);
-      data_we  = 1'b1;
-      data_row = {miss_set, fill_write_row};
+      data_set = miss_set;
+      data_bank = fill_write_row;
+      data_we = 1'b1;
+      data_en[data_bank] = way_onehot(miss_victim);
     end else if (i1_read) begin
-      data_en = way_onehot(i1_way);
+      data_en[data_bank] = way_onehot(i1_way);
     end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_row
+    assign tag_row[bank]  = tag_set[IC_SET_W-1:1];
+    assign data_row[bank] = data_set;
   end
 
   assign ic_data_read_o = i1_read;
@@ -244,16 +260,16 @@ module tk_icache
       .data_clk_en_i   (data_clk_en_i),
       .tag_en_i        (tag_en),
       .tag_we_i        (tag_we),
-      .tag_set_i       (tag_set),
+      .tag_row_i       (tag_row),
       .tag_wdata_i     (miss_line[PA_LINE_W-1:IC_SET_W]),
-      .tag_o           (tag_rdata),
-      .tag_parity_ok_o (tag_parity_ok),
+      .tag_o           (tag_bank_rdata),
+      .tag_parity_ok_o (tag_bank_parity_ok),
       .data_en_i       (data_en),
       .data_we_i       (data_we),
       .data_row_i      (data_row),
       .data_wdata_i    (fill_write_data),
-      .data_o          (data_rdata),
-      .data_parity_ok_o(data_parity_ok)
+      .data_o          (data_bank_rdata),
+      .data_parity_ok_o(data_bank_parity_ok)
   );
 
   // I2 LOOKUP
@@ -282,6 +298,13 @@ module tk_icache
   assign i2_tag = i2_fetch_q.pa_window[PA_WINDOW_W-1:TAG_LSB];
   assign i2_line = i2_fetch_q.pa_window[PA_WINDOW_W-1:SET_LSB];
   assign i2_way_onehot = way_onehot(i2_way_q);
+
+  assign tag_rdata = tag_bank_rdata[i2_set[0]];
+  assign tag_parity_ok = tag_bank_parity_ok[i2_set[0]];
+  assign snoop_tag_rdata = tag_bank_rdata[snoop_line[0]];
+  assign snoop_tag_parity_ok = tag_bank_parity_ok[snoop_line[0]];
+  assign data_rdata = data_bank_rdata[i2_fetch_q.pa_window[0]];
+  assign data_parity_ok = data_bank_parity_ok[i2_fetch_q.pa_window[0]];
 
   always_comb begin
     for (int way = 0; way < IC_WAYS; way++) begin
@@ -458,8 +481,8 @@ module tk_icache
       .line_o              (snoop_line),
       .poison_i            (miss_snoop_poison),
       .miss_victim_i       (miss_victim),
-      .tag_i               (tag_rdata),
-      .tag_parity_ok_i     (tag_parity_ok),
+      .tag_i               (snoop_tag_rdata),
+      .tag_parity_ok_i     (snoop_tag_parity_ok),
       .valid_i             (snoop_valid),
       .evict_valid_o       (snoop_evict_valid),
       .evict_ways_o        (snoop_evict_ways),

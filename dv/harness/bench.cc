@@ -816,6 +816,13 @@ bool Bench::is_icache_data(const std::string& name) {
   return name.find("g_way[") != std::string::npos && name.find(".u_data.") != std::string::npos;
 }
 
+// A tag row holds the tag and its parity bit in bits 30 to 0, and the bits
+// above are padding that no read checks.
+static int upset_width(const std::string& name, int width) {
+  constexpr int kTagWordBits = 31;
+  return name.find(".u_tag.") != std::string::npos ? std::min(width, kTagWordBits) : width;
+}
+
 int Bench::upset(const char* name, int row, int width) {
   if (in_reset_) return -1;
   std::string name_text = name;
@@ -829,7 +836,7 @@ int Bench::upset(const char* name, int row, int width) {
     bit = upset_hook(name, row, width);
   else if (options.parity_inject > 0 && name_text.find("g_way[") != std::string::npos &&
            random.chance(options.parity_inject))
-    bit = int(random.range(0, uint64_t(width - 1)));
+    bit = int(random.range(0, uint64_t(upset_width(name_text, width) - 1)));
   if (bit >= 0) {
     flips_++;
     note(std::string("upset ") + name + " row " + std::to_string(row) + " bit " + std::to_string(bit));

@@ -593,8 +593,17 @@ int way_of(const std::string& name) {
   return at == std::string::npos ? -1 : std::atoi(name.c_str() + at + 6);
 }
 
-// Bits 0 to 29 hold the tag in every layout of a 32-bit tag row, so an upset
-// there is always seen by the parity check.
+int bank_of(const std::string& name) {
+  size_t at = name.find("g_bank[");
+  return at == std::string::npos ? -1 : std::atoi(name.c_str() + at + 7);
+}
+
+// A tag bank holds the sets of one parity at row set / 2. A data bank holds
+// one half of every line at row set.
+int set_of(const std::string& name, int row) { return is_tag_array(name) ? row * 2 + bank_of(name) : row; }
+
+// Bits 0 to 29 of a tag row hold the tag, so an upset there is always seen
+// by the parity check.
 constexpr int kTagBits = 30;
 
 void parity(Bench& bench, bool data) {
@@ -606,6 +615,7 @@ void parity(Bench& bench, bool data) {
     std::string name;
     int row;
     int way;
+    int set;
   };
   auto upsets = std::make_shared<std::vector<Upset>>();
   auto cycle = std::make_shared<uint64_t>(0);
@@ -629,7 +639,7 @@ void parity(Bench& bench, bool data) {
       if (bench.now() != *cycle) return -1;
       for (const Upset& upset : *upsets)
         if (upset.way == way) return -1;
-      upsets->push_back({text, row, way});
+      upsets->push_back({text, row, way, set_of(text, row)});
       return int(bench.random.range(0, kTagBits - 1));
     }
 
@@ -640,11 +650,12 @@ void parity(Bench& bench, bool data) {
     if (!upsets->empty()) return -1;
     if (!target->name.empty()) {
       if (text != target->name || row != target->row) return -1;
-      upsets->push_back({text, row, way});
+      upsets->push_back({text, row, way, set_of(text, row)});
       return target->bits;
     }
     if (bench.now() == *cycle) {
-      if (row_macros->empty() || (way == way_of(row_macros->front().name) && row == row_macros->front().row))
+      if (row_macros->empty() || (way == way_of(row_macros->front().name) &&
+                                  bank_of(text) == bank_of(row_macros->front().name) && row == row_macros->front().row))
         row_macros->push_back({text, row, width});
       return -1;
     }
@@ -683,7 +694,7 @@ void parity(Bench& bench, bool data) {
   unsigned way = unsigned((info >> 2) & 3);
   bool matches = false;
   for (const Upset& upset : *upsets)
-    if (upset.way == int(way) && (data || uint64_t(upset.row) == (line & 255))) matches = true;
+    if (upset.way == int(way) && (data || uint64_t(upset.set) == (line & 255))) matches = true;
   if (!matches)
     bench.fail("ERRINFO way " + std::to_string(way) + " line " + hex(line) + " matches no upset (first in " +
                upsets->front().name + " row " + std::to_string(upsets->front().row) + ")");
@@ -759,7 +770,7 @@ void queued_snoops(Bench& bench, const char* name, bool tag_upset) {
         restore->erase(pending);
         return bit;
       }
-      if (*snoop_set != row || bench.now() < *accepted) return -1;
+      if (*snoop_set != set_of(text, row) || bench.now() < *accepted) return -1;
       if (*flip_cycle == 0 || *flip_cycle < *accepted) *flip_cycle = bench.now();
       if (bench.now() != *flip_cycle) return -1;
       (*restore)[key] = 0;
@@ -1863,7 +1874,7 @@ void uoc_snoop_cached(Bench& bench) {
       restore->erase(pending);
       return 0;
     }
-    if (*snoop_set != row || bench.now() < *accepted) return -1;
+    if (*snoop_set != set_of(text, row) || bench.now() < *accepted) return -1;
     if (*flip_cycle < *accepted) *flip_cycle = bench.now();
     if (bench.now() != *flip_cycle) return -1;
     (*restore)[key] = 0;
@@ -1964,7 +1975,7 @@ void uoc_evict_parity(Bench& bench) {
     }
   };
   bench.upset_hook = [&bench, state, line](const char* name_in, int row, int) {
-    if (state->step != Step::kUpset || !is_tag_array(name_in) || row != int(line & 255)) return -1;
+    if (state->step != Step::kUpset || !is_tag_array(name_in) || set_of(name_in, row) != int(line & 255)) return -1;
     if (state->upset_cycle == 0) state->upset_cycle = bench.now();
     if (bench.now() != state->upset_cycle) return -1;
     state->upsets++;
