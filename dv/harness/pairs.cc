@@ -854,10 +854,11 @@ void pair_rotated_loop(Bench& bench) {
 // is gone, and must never be built from it (the inclusion and stale carry
 // assertions watch every commit). Every other round then snoops stale_a's
 // line with a new straddler, so that an entry built from the stale pointer
-// would deliver the old bytes.
+// would deliver the old bytes. A round in which the FTQ still retains a
+// copy of stale_m resyncs and proves nothing, so only some rounds count.
 void uoc_stale_carry(Bench& bench) {
-  const unsigned kRounds = 12;
-  const unsigned kValidRounds = 4;
+  const unsigned kRounds = 24;
+  const unsigned kValidRounds = 2;
   const uint64_t kHold = 20;
   const int kTagBits = 30;
   if (!bench.options.uoc) bench.fail("this test needs the micro-op cache on (--uoc on)");
@@ -902,7 +903,7 @@ void uoc_stale_carry(Bench& bench) {
     state->vpn = d.itlb_req_vpn_o;
   };
 
-  monitor.on_uop = [&bench, state, head, straddler](const ModelUop& uop, const Block&, bool correct) {
+  monitor.on_uop = [&bench, state, head, straddler, kRounds](const ModelUop& uop, const Block&, bool correct) {
     State& s = *state;
     if (!correct) return;
     if (uop.pc == head && bench.last_path()) s.head_cached = bench.now();
@@ -912,6 +913,7 @@ void uoc_stale_carry(Bench& bench) {
     s.rounds++;
     s.since = bench.now();
     s.step = s.rounds % 2 ? Step::kChange : Step::kIdle;
+    if (s.step == Step::kIdle && s.rounds >= kRounds) bench.end_trace(4000);
   };
 
   // A lookup is taken only from the cycle after it is seen, so that the
