@@ -289,6 +289,85 @@ other than ``fuse`` and ``pages`` are in ``uoc.S``.
 Rename is held from the snoop request to its ack in the snoop tests with new
 bytes, so that every micro-op taken after the ack must carry the new bytes.
 
+Directed tests of the two-block fetch
+-------------------------------------
+
+These run the program ``pairs.S`` with the micro-op cache off, except
+``pair_rotated_loop`` and ``uoc_stale_carry``. Each case is a loop placed
+with ``.org`` so that its blocks fall where the pair rule puts them (one PA
+line, or opposite PA bits 6 and 5), and the harness maps VA to PA keeping
+the page offset. A monitor reads ``mon_fetch_o``, ``mon_fetch_seq_o`` and
+``mon_fetch_pair_o`` before each clock edge and fails the run on:
+
+- a pair that is not two consecutive blocks, holds a block whose translation
+  faults, or lies in two lines that share a set parity or a data bank;
+- a block taken into I1 and delivered from the micro-op cache;
+- a block that delivers more micro-ops than the model gives it.
+
+A run without the pair port, or in which a wanted pair never entered I1 at
+least 20 times, fails, since a case that never paired proves nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``pair_window``
+     - two blocks of one window (a forward jump inside it); CNT_IC_DATA_READS
+       must stay below the blocks taken into I1, because such a pair is one
+       read
+   * - ``pair_line_halves``
+     - the two windows of one line
+   * - ``pair_line_cross``
+     - a fall-through from the upper window of one line into the next line,
+       and a jump between two lower windows of the same set parity that must
+       never pair
+   * - ``pair_page_cross``
+     - a fall-through across a 4 KiB page in ASID 1, whose two pages are not
+       neighbours in PA
+   * - ``pair_replay_older``, ``pair_replay_younger``
+     - a pair whose older (younger) block's set also holds two other lines of
+       the loop, so its way prediction is always wrong
+   * - ``pair_double_miss``
+     - both lines of a pair snooped out while rename holds the commit point
+       in the nine windows ahead; the older line must reach L2 first, and
+       the pair must enter I1 with both lines absent at least once
+   * - ``pair_parity_younger``
+     - one flipped bit in the younger block's data row (bank PA bit 5, row
+       set) of every way read within eight cycles of the pair entering I1,
+       eight times, since the first read may be of a mispredicted way; the
+       parity counter, ERRINFO and a refetch of the line must follow
+   * - ``pair_snoop``
+     - a snoop with new bytes of the older or the younger line, sent 0 to 2
+       cycles after the pair enters I1; it must resync before its ack
+   * - ``pair_fence_i``
+     - a fence.i over new bytes 0 to 2 cycles after a pair enters I1
+   * - ``pair_redirect``
+     - a redirect 1 to 12 cycles after a pair enters I1, three times at each
+       offset, with planted mispredictions besides
+   * - ``pair_straddle``
+     - a straddler between the windows of a pair, in one line and across a
+       line
+   * - ``pair_empty_block``
+     - a block ``[15..15]`` as the younger and as the older block of a pair
+   * - ``pair_tight_loop``
+     - the tight loop of R15, ``[0..9]`` taken to halfword 0 of its own
+       window above a dangling first halfword at halfword 15, paired with
+       itself
+   * - ``pair_rotated_loop``
+     - the rotated loop of R16 with the cache on, entered through its jump;
+       at least 90% of its micro-ops must come from the cache (the filter
+       needs two legacy fetches per block, against some two thousand
+       iterations), and no block may be delivered twice
+   * - ``uoc_stale_carry``
+     - design review C1, cache on and FILTER_EN clear: a cache hit that
+       leaves a dangling halfword, whose next block waits in front of U1 on
+       a held ITLB lookup while a snoop of another line of the set meets an
+       upset tag in every way and so drops the hit's line; the next block
+       then goes to the legacy path and must not be built from the stale
+       pointer (``inclusion_a``, ``stale_carry_never_built_a``), and every
+       other round snoops the hit's line with a new straddler
+
 Control settings
 ----------------
 
