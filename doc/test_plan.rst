@@ -387,15 +387,25 @@ a gated path.
        and a hit must follow it
    * - ``power_gating_stream``
      - the loop kernel of ``power.S`` run twice from reset with the same
-       trace and seed, with GATE_EN set and clear: the correct-path streams
-       must be equal, CNT_GATED_CYCLES above 0 in the first run and 0 in the
-       second
+       trace and seed, with GATE_EN set and clear: the blocks taken and the
+       correct-path streams must be equal, CNT_GATED_CYCLES above 0 in the
+       first run and 0 in the second. Rename stalls vary the timing, but
+       nothing is mispredicted (see below)
    * - ``power_registers``
      - POWER and WDOG read at their defaults, written with reserved bits set
        and read back, a write to STATUS refused; then every 17th cycle a
        STATUS read while the loop runs with exits that trip the watchdog.
        Its gated and forced bits must equal the monitor's in the cycle the
        read was taken, and each of the three fields must be seen set
+
+The stream is a function of the blocks taken, so ``power_gating_stream``
+compares two runs only when they take the same blocks. Planted
+mispredictions are drawn from the random stream that also paces rename, L2
+and the ITLB, so once gating shifts the timing the two runs plant different
+ones. A misprediction that ends a block between a lui and its addi
+legitimately delivers the two unfused, and rename's redirect then starts a
+block at the addi. Each run still matched the model. The test therefore
+plants none and checks that both runs took the same blocks.
 
 Every run also checks the watchdog from the ports. A trip needs LIMIT
 cycles in which rename is ready and takes nothing, so the harness counts

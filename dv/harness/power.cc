@@ -528,19 +528,30 @@ void power_watchdog(Bench& bench) {
 }
 
 // The same trace with gating on and off, in two runs from reset. The
-// correct-path streams must be equal, and only the first run may gate.
+// stream is a function of the blocks taken, so both runs must take the same
+// blocks before their streams can be compared. Planted mispredictions are
+// drawn from the random stream that also paces the neighbours, so a change
+// of timing moves them, and a misprediction that ends a block inside a pair
+// legitimately splits it. The runs therefore plant none, and rename stalls
+// still vary the timing. The blocks and the correct-path streams must be
+// equal, and only the first run may gate.
 void power_gating_stream(Bench& bench) {
   need_uoc(bench);
   Symbols symbols = symbols_of(bench);
   uint64_t kernel = symbol_of(bench, symbols, "pw_kernel");
-  auto run = [&](Bench& target, bool gate, std::vector<std::string>& stream, uint64_t& gated) {
+  auto run = [&](Bench& target, bool gate, std::vector<std::string>& stream, std::vector<std::string>& blocks,
+                 uint64_t& gated) {
     Trace trace;
     auto random = std::make_shared<Random>(bench.options.seed * 3301 + 11);
     walk(trace, target.program, kernel, 60000, [random](uint64_t, uint64_t) { return random->chance(0.9); });
     target.use_trace(trace);
-    target.options.mispredict = 0.01;
+    target.options.mispredict = 0;
     target.options.rename_stall = 0.1;
     if (!gate) target.write_register(reg::kCtrl, kCtrlGateOff);
+    target.on_taken = [&blocks](const Block& block) {
+      blocks.push_back(hex(block.start_pc) + " [" + std::to_string((block.start_pc >> 1) & 15) + ".." +
+                       std::to_string(block.end_hw) + "]" + (block.taken ? " taken to " + hex(block.next_pc) : ""));
+    };
     target.on_uop = [&stream](const ModelUop& uop, const Block&, bool correct) {
       // The sequence number names the FTQ entry, which depends on timing.
       if (correct) {
@@ -558,20 +569,29 @@ void power_gating_stream(Bench& bench) {
   };
 
   std::vector<std::string> with_gating, without_gating;
+  std::vector<std::string> blocks_on, blocks_off;
   uint64_t gated_on = 0, gated_off = 0;
-  run(bench, true, with_gating, gated_on);
+  run(bench, true, with_gating, blocks_on, gated_on);
   {
     Options options = bench.options;
     Bench second(options, 0, nullptr);
     second.load_elf_only(options.elf);
-    run(second, false, without_gating, gated_off);
+    run(second, false, without_gating, blocks_off, gated_off);
   }
   Bench::instance = &bench;
-  std::printf("power_gating_stream: %zu micro-ops with gating (%" PRIu64 " gated cycles), %zu without (%" PRIu64
-              " gated cycles)\n",
-              with_gating.size(), gated_on, without_gating.size(), gated_off);
+  std::printf("power_gating_stream: %zu blocks and %zu micro-ops with gating (%" PRIu64
+              " gated cycles), %zu blocks and %zu micro-ops without (%" PRIu64 " gated cycles)\n",
+              blocks_on.size(), with_gating.size(), gated_on, blocks_off.size(), without_gating.size(), gated_off);
   if (gated_on == 0) bench.fail("CNT_GATED_CYCLES reads 0 with GATE_EN set");
   if (gated_off != 0) bench.fail("CNT_GATED_CYCLES reads " + std::to_string(gated_off) + " with GATE_EN clear");
+  size_t common_blocks = std::min(blocks_on.size(), blocks_off.size());
+  for (size_t i = 0; i < common_blocks; i++)
+    if (blocks_on[i] != blocks_off[i])
+      bench.fail("block " + std::to_string(i) + " differs: " + blocks_on[i] + " with gating, " + blocks_off[i] +
+                 " without");
+  if (blocks_on.size() != blocks_off.size())
+    bench.fail("the two runs took " + std::to_string(blocks_on.size()) + " and " + std::to_string(blocks_off.size()) +
+               " blocks");
   size_t common = std::min(with_gating.size(), without_gating.size());
   for (size_t i = 0; i < common; i++)
     if (with_gating[i] != without_gating[i])
