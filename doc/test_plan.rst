@@ -340,7 +340,18 @@ checked for it.
        redirect or a resync from a snoop of another retained line flushes
        the front end. The predictor then pauses 100 cycles, and ring_x must
        hit on its next fetch because a complete build survives a flush.
-       Sixteen rounds, half of each
+       Sixteen rounds, half of each (see below)
+
+The build buffer holds one block, and a block that passes while another
+block's build waits for its slot is not built. In ``uoc_flush_build`` the
+snoop of ring_x's line used to come while ring_x was being delivered, and
+its resync restarted the predictor inside ring_x. The rest of ring_x then
+came as a block of another key, which was built in its place, and its build
+was still waiting when the next whole ring_x passed, so that ring_x was
+never built before the flush. The test therefore holds the predictor and
+lets the front end drain before each snoop of ring_x's line, so that the
+resync restarts on a block boundary, and it arms the flush only when
+ring_x's first and last micro-ops came from one legacy block.
 
 Gating, wake and watchdog
 -------------------------

@@ -305,10 +305,16 @@ void uoc_filter_interval(Bench& bench) {
 // complete, and 1 to 7 cycles later a redirect (even rounds) or a resync from
 // a snoop of ring_y's line (odd rounds) flushes the front end. A complete
 // build survives both, so ring_x must hit on its next fetch.
+// The build buffer holds one block, so ring_x is built only if no other
+// block's build is under way when it passes. The predictor is held and the
+// front end drained before each snoop of ring_x's line, so that its resync
+// restarts on a block boundary and ring_x is the only legacy block after it.
+// The head and the last micro-op must also come from one legacy block.
 void uoc_flush_build(Bench& bench) {
   cache_on(bench);
   const unsigned kRounds = 16;
   const uint64_t kHold = 100;
+  const uint64_t kDrain = 20;
   Symbols symbols = program_symbols(bench);
   uint64_t head = address(bench, symbols, "ring_x");
   uint64_t last = head + 28;
@@ -321,25 +327,29 @@ void uoc_flush_build(Bench& bench) {
   bench.options.rename_stall = 0.1;
   bench.write_register(reg::kCtrl, kUocEnable | kGateEnable);
 
-  enum class Step { kCached, kSnoop, kLegacy, kFlush, kHold, kCheck, kWait, kDone };
+  enum class Step { kCached, kSnoop, kDrain, kLegacy, kFlush, kHold, kCheck, kWait, kDone };
   struct State {
     Step step = Step::kCached;
     unsigned round = 0;
     uint64_t at = 0;
     uint64_t resyncs_before = 0;
+    uint64_t legacy_uid = 0;  // block that delivered ring_x's head from the legacy path
+    uint64_t last_uop = 0;
     unsigned resync_rounds = 0;
     unsigned hits = 0;
   };
   auto state = std::make_shared<State>();
 
-  bench.on_uop = [&bench, state, head, last, kRounds](const ModelUop& uop, const Block&, bool correct) {
+  bench.on_uop = [&bench, state, head, last, kRounds](const ModelUop& uop, const Block& block, bool correct) {
     State& s = *state;
+    s.last_uop = bench.now();
     if (!correct) return;
     bool cached = bench.last_path();
     if (uop.pc == head) {
       if (s.step == Step::kCached && cached) s.step = Step::kSnoop;
       if (s.step == Step::kLegacy && cached)
         bench.fail("ring_x came from the micro-op cache after the ack of a snoop of its line, before any refetch");
+      if (s.step == Step::kLegacy) s.legacy_uid = block.uid;
       if (s.step == Step::kCheck) {
         if (!cached)
           bench.fail("ring_x missed after a " + std::string(s.round % 2 ? "resync" : "redirect") +
@@ -350,20 +360,29 @@ void uoc_flush_build(Bench& bench) {
         if (s.step == Step::kDone) bench.end_trace(2000);
       }
     }
-    if (uop.pc == last && s.step == Step::kLegacy && !cached) {
+    if (uop.pc == last && s.step == Step::kLegacy && !cached && block.uid == s.legacy_uid) {
       s.step = Step::kFlush;
       s.at = bench.now() + 1 + bench.random.range(0, 6);
     }
   };
 
-  bench.on_cycle = [&bench, state, head_line, other_line, kHold] {
+  bench.on_cycle = [&bench, state, head_line, other_line, kHold, kDrain] {
     State& s = *state;
     if (bench.finished()) return;
     switch (s.step) {
       case Step::kSnoop:
-        if (bench.snoop_busy()) return;
+        bench.predictor_hold = true;
+        s.at = bench.now() + kDrain;
+        s.step = Step::kDrain;
+        break;
+      case Step::kDrain:
+        if (bench.now() < s.at || bench.now() < s.last_uop + kDrain || bench.snoop_busy()) return;
         s.step = Step::kWait;
-        bench.send_snoop(head_line, {}, [state] { state->step = Step::kLegacy; });
+        bench.send_snoop(head_line, {}, [&bench, state] {
+          state->step = Step::kLegacy;
+          state->legacy_uid = 0;
+          bench.predictor_hold = false;
+        });
         break;
       case Step::kFlush:
         if (bench.now() < s.at) return;

@@ -205,10 +205,6 @@ the clock.
   per cycle (paired icache reads, a two-window aligner, decode groups across
   any number of blocks, design review R13 to R16) is not built, and legacy
   instructions per cycle miss 3.6 on collatz (3.29) and matmul (3.58).
-- `test-uoc_flush_build` (a block must hit after a resync that follows its
-  complete build) passed on the tree it was written on and fails on the
-  final one, after the packer grew to 30 entries and the FTQ refill moved to
-  flops. Its cause was not found. It is in `KNOWN_FAILING_RUNS`.
 - The mutant rows of the micro-op cache and the path controller (M23 to
   M30) have not run, so neither unit is in the CI mutant step. M03 (fetch
   target queue) and M06 (instruction cache) survive their named tests on the
