@@ -695,9 +695,10 @@ parity, and sends their eviction notices to the micro-op cache, which drops
 every entry that points at them. An outstanding miss to the same line is
 poisoned: its data is neither installed nor used, and the request is sent
 again after its two beats arrive. The snooped line is compared with the PA
-line of every block the FTQ retains, and a match resyncs. The ack is sent
-only when all of this is done. After the ack, no micro-op built from the old
-bytes is delivered.
+line of every block the FTQ retains, and a match resyncs. A retained block
+whose translation has not yet returned counts as a match, because its PA
+line is not known. The ack is sent only when all of this is done. After the
+ack, no micro-op built from the old bytes is delivered.
 
 A valid micro-op cache entry implies that its instruction cache line, and the
 line of a straddler's first halfword, are present. Replacement, parity

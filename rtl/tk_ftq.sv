@@ -658,10 +658,14 @@ module tk_ftq
 
   // SNOOP CHECK
   // A flush in the compare cycle empties the queue, so its hit is dropped.
+  // A block whose translation has not returned may lie on the snooped line,
+  // so it counts as a match. Its micro-ops then always come from a fetch after
+  // the resync, never from one that straddles the snoop.
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      snoop_match[i] = retained[i] && translated_q[i] && entry_xlate_q[i].fault == FAULT_NONE &&
-          {entry_xlate_q[i].ppn, block_q[i].window[VPN_LSB-1:LINE_LSB]} == snoop_check_line_i;
+      snoop_match[i] = retained[i] && (!translated_q[i] ||
+          (entry_xlate_q[i].fault == FAULT_NONE &&
+           {entry_xlate_q[i].ppn, block_q[i].window[VPN_LSB-1:LINE_LSB]} == snoop_check_line_i));
     end
   end
 

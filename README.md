@@ -178,14 +178,10 @@ the clock.
   and in legacy mode only taken targets are looked up, so the blocks after a
   block that is not cached stay on the legacy path until the next taken
   branch. Micro-ops per cycle miss 5.5 on the kernels marked above.
-- A snoop may leave old bytes in flight. On earlier trees
-  `test-uoc_straddle_snoop` delivered a straddler with its old first halfword
-  after the ack. It passes on the final tree at seeds 3, 6 and 11, but its
-  cause was never found. A design review found a second hole: a notice that
-  evicts the line of a cached block's dangling halfword between that block's
-  lookup and the next block's U1 is seen by nobody, so the next block can be
-  built with a stale previous-line pointer (doc/design_review.rst, C1). Both
-  are data corruption, and neither is fixed.
+- A notice that evicts the line of a cached block's dangling halfword
+  between that block's lookup and the next block's U1 is seen by nobody, so
+  the next block can be built with a stale previous-line pointer
+  (doc/design_review.rst, C1). This is data corruption and is not fixed.
 - On an earlier tree `test-uoc_sfence_build` missed an entry of another ASID
   after an sfence.vma in 1 of 8 rounds (the stream stayed correct). It passes
   on the final tree at seed 11, and the cause was not found.
