@@ -249,7 +249,10 @@ other than ``fuse`` and ``pages`` are in ``uoc.S``.
    * - ``uoc_sfence_build``
      - sfence.vma for ASID 5 while its first iterations are being built,
        with a new page of other immediates, so a hit on an old entry is a
-       mismatch; ASID 7 must hit on its first block after each sfence.vma
+       mismatch; ASID 7 must hit on its first block after each sfence.vma.
+       Only ASID 5 is mispredicted, because the blocks that a mispredicted
+       ASID 7 iteration leaves in its window can take the window's three
+       ways and evict the entry that is checked
    * - ``uoc_xlate_key``
      - the same VA in ASID 0, translated to a changed copy of its page and
        untranslated, alternating; both must come from the cache and neither

@@ -1570,6 +1570,10 @@ void uoc_xlate_key(Bench& bench) {
 // page and an sfence.vma for ASID 5 alone. The new page has other
 // immediates, so a hit on an entry from the old page is a mismatch. ASID 7
 // must still hit on its first block after the sfence.vma.
+// A mispredicted ASID 7 iteration leaves blocks of other keys in ASID 7's
+// window, and the window's three ways may then evict the checked entry, as
+// replacement may. Planted mispredictions are therefore kept to ASID 5, so
+// that a miss of ASID 7 can only come from the sfence.vma.
 void uoc_sfence_build(Bench& bench) {
   need_cache(bench);
   const unsigned kRounds = 8;
@@ -1601,12 +1605,14 @@ void uoc_sfence_build(Bench& bench) {
     program.write(kVpn << 12, bytes);
     return program;
   };
-  auto switch_to = [](uint16_t asid, const char* name) {
+  const double kMispredict = 0.03;
+  auto switch_to = [kMispredict](uint16_t asid, const char* name) {
     Special special;
     special.set_context = true;
     special.context.asid = asid;
     special.context.xlate = true;
     special.name = name;
+    special.action = [asid, kMispredict](Bench& b) { b.options.mispredict = asid == 7 ? 0 : kMispredict; };
     return special;
   };
 
@@ -1624,7 +1630,8 @@ void uoc_sfence_build(Bench& bench) {
     walk(trace, view(current), (kVpn << 12) | (five & 0xfff), placement.range(8, 120), choose);
     uint64_t next = current == five_page ? kNewPage : five_page;
     Special remap = switch_to(5, "new page and sfence.vma for ASID 5");
-    remap.action = [mapping, next, check_seven, sfences](Bench& b) {
+    remap.action = [mapping, next, check_seven, sfences, kMispredict](Bench& b) {
+      b.options.mispredict = kMispredict;
       *mapping = next;
       b.request_sfence(false, 5, [check_seven, sfences] {
         *check_seven = true;
@@ -1638,7 +1645,7 @@ void uoc_sfence_build(Bench& bench) {
   }
   walk(trace, view(seven_page), (kVpn << 12) | (seven & 0xfff), 100, choose);
   bench.use_trace(trace);
-  bench.options.mispredict = 0.03;
+  bench.options.mispredict = kMispredict;
   bench.options.rename_stall = 0.2;
 
   unsigned seven_hits = 0, seven_checks = 0, five_cached = 0;

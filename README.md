@@ -182,10 +182,7 @@ the clock.
   between that block's lookup and the next block's U1 is seen by nobody, so
   the next block can be built with a stale previous-line pointer
   (doc/design_review.rst, C1). This is data corruption and is not fixed.
-- On an earlier tree `test-uoc_sfence_build` missed an entry of another ASID
-  after an sfence.vma in 1 of 8 rounds (the stream stayed correct). It passes
-  on the final tree at seed 11, and the cause was not found.
-  `KNOWN_FAILING_RUNS` in dv/tests.mk lists runs that fail on a known issue,
+- `KNOWN_FAILING_RUNS` in dv/tests.mk lists runs that fail on a known issue,
   so that their failure is printed without failing `make test`. It is empty
   now.
 - The micro-op cache data banks carry no parity, so an upset there is
