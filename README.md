@@ -137,11 +137,10 @@ timer saturated in the longest).
 testbench (29 tests), the micro-op cache testbench (43 tests at 32x8, 8x4,
 64x8 and 4x2 sets by ways) and 103 top-level runs, which include seven
 parameter builds (micro-op cache 8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue
-24). On the final tree 101 runs pass and two fail on known issues
-(`test-uoc_flush_build`, `test-power_gating_stream`). `make lint` and
-`make elab` pass. `make model` checks the two protocol models (1,677,030 and
-811,861 states, both under a minute), and was not rerun this time because
-neither model changed. The mutant results are in
+24). On the final tree all 103 top-level runs pass, and no run is listed as
+failing on a known issue. `make lint` and `make elab` pass. `make model`
+checks the two protocol models (1,677,030 and 811,861 states, both under a
+minute), and was not rerun this time because neither model changed. The mutant results are in
 [dv/mutants/README.rst](dv/mutants/README.rst).
 
 ### Synthesis
@@ -182,6 +181,9 @@ the clock.
   between that block's lookup and the next block's U1 is seen by nobody, so
   the next block can be built with a stale previous-line pointer
   (doc/design_review.rst, C1). This is data corruption and is not fixed.
+- `test-decode_sweep` takes about 13 seconds alone, but it once exceeded the
+  120-second run timeout while seven parameter builds and other jobs loaded
+  the machine.
 - `KNOWN_FAILING_RUNS` in dv/tests.mk lists runs that fail on a known issue,
   so that their failure is printed without failing `make test`. It is empty
   now.
