@@ -249,7 +249,10 @@ other than ``fuse`` and ``pages`` are in ``uoc.S``.
    * - ``uoc_sfence_build``
      - sfence.vma for ASID 5 while its first iterations are being built,
        with a new page of other immediates, so a hit on an old entry is a
-       mismatch; ASID 7 must hit on its first block after each sfence.vma
+       mismatch; ASID 7 must hit on its first block after each sfence.vma.
+       Only ASID 5 is mispredicted, because the blocks that a mispredicted
+       ASID 7 iteration leaves in its window can take the window's three
+       ways and evict the entry that is checked
    * - ``uoc_xlate_key``
      - the same VA in ASID 0, translated to a changed copy of its page and
        untranslated, alternating; both must come from the cache and neither
@@ -419,7 +422,18 @@ checked for it.
        redirect or a resync from a snoop of another retained line flushes
        the front end. The predictor then pauses 100 cycles, and ring_x must
        hit on its next fetch because a complete build survives a flush.
-       Sixteen rounds, half of each
+       Sixteen rounds, half of each (see below)
+
+The build buffer holds one block, and a block that passes while another
+block's build waits for its slot is not built. In ``uoc_flush_build`` the
+snoop of ring_x's line used to come while ring_x was being delivered, and
+its resync restarted the predictor inside ring_x. The rest of ring_x then
+came as a block of another key, which was built in its place, and its build
+was still waiting when the next whole ring_x passed, so that ring_x was
+never built before the flush. The test therefore holds the predictor and
+lets the front end drain before each snoop of ring_x's line, so that the
+resync restarts on a block boundary, and it arms the flush only when
+ring_x's first and last micro-ops came from one legacy block.
 
 Gating, wake and watchdog
 -------------------------
@@ -466,15 +480,25 @@ a gated path.
        and a hit must follow it
    * - ``power_gating_stream``
      - the loop kernel of ``power.S`` run twice from reset with the same
-       trace and seed, with GATE_EN set and clear: the correct-path streams
-       must be equal, CNT_GATED_CYCLES above 0 in the first run and 0 in the
-       second
+       trace and seed, with GATE_EN set and clear: the blocks taken and the
+       correct-path streams must be equal, CNT_GATED_CYCLES above 0 in the
+       first run and 0 in the second. Rename stalls vary the timing, but
+       nothing is mispredicted (see below)
    * - ``power_registers``
      - POWER and WDOG read at their defaults, written with reserved bits set
        and read back, a write to STATUS refused; then every 17th cycle a
        STATUS read while the loop runs with exits that trip the watchdog.
        Its gated and forced bits must equal the monitor's in the cycle the
        read was taken, and each of the three fields must be seen set
+
+The stream is a function of the blocks taken, so ``power_gating_stream``
+compares two runs only when they take the same blocks. Planted
+mispredictions are drawn from the random stream that also paces rename, L2
+and the ITLB, so once gating shifts the timing the two runs plant different
+ones. A misprediction that ends a block between a lui and its addi
+legitimately delivers the two unfused, and rename's redirect then starts a
+block at the addi. Each run still matched the model. The test therefore
+plants none and checks that both runs took the same blocks.
 
 Every run also checks the watchdog from the ports. A trip needs LIMIT
 cycles in which rename is ready and takes nothing, so the harness counts

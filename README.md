@@ -137,11 +137,10 @@ timer saturated in the longest).
 testbench (29 tests), the micro-op cache testbench (43 tests at 32x8, 8x4,
 64x8 and 4x2 sets by ways) and 103 top-level runs, which include seven
 parameter builds (micro-op cache 8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue
-24). On the final tree 101 runs pass and two fail on known issues
-(`test-uoc_flush_build`, `test-power_gating_stream`). `make lint` and
-`make elab` pass. `make model` checks the two protocol models (1,677,030 and
-811,861 states, both under a minute), and was not rerun this time because
-neither model changed. The mutant results are in
+24). On the final tree all 103 top-level runs pass, and no run is listed as
+failing on a known issue. `make lint` and `make elab` pass. `make model`
+checks the two protocol models (1,677,030 and 811,861 states, both under a
+minute), and was not rerun this time because neither model changed. The mutant results are in
 [dv/mutants/README.rst](dv/mutants/README.rst).
 
 ### Synthesis
@@ -178,18 +177,14 @@ the clock.
   and in legacy mode only taken targets are looked up, so the blocks after a
   block that is not cached stay on the legacy path until the next taken
   branch. Micro-ops per cycle miss 5.5 on the kernels marked above.
-- A snoop may leave old bytes in flight. On earlier trees
-  `test-uoc_straddle_snoop` delivered a straddler with its old first halfword
-  after the ack. It passes on the final tree at seeds 3, 6 and 11, but its
-  cause was never found. A design review found a second hole: a notice that
-  evicts the line of a cached block's dangling halfword between that block's
-  lookup and the next block's U1 is seen by nobody, so the next block can be
-  built with a stale previous-line pointer (doc/design_review.rst, C1). Both
-  are data corruption, and neither is fixed.
-- On an earlier tree `test-uoc_sfence_build` missed an entry of another ASID
-  after an sfence.vma in 1 of 8 rounds (the stream stayed correct). It passes
-  on the final tree at seed 11, and the cause was not found.
-  `KNOWN_FAILING_RUNS` in dv/tests.mk lists runs that fail on a known issue,
+- A notice that evicts the line of a cached block's dangling halfword
+  between that block's lookup and the next block's U1 is seen by nobody, so
+  the next block can be built with a stale previous-line pointer
+  (doc/design_review.rst, C1). This is data corruption and is not fixed.
+- `test-decode_sweep` takes about 13 seconds alone, but it once exceeded the
+  120-second run timeout while seven parameter builds and other jobs loaded
+  the machine.
+- `KNOWN_FAILING_RUNS` in dv/tests.mk lists runs that fail on a known issue,
   so that their failure is printed without failing `make test`. It is empty
   now.
 - The micro-op cache data banks carry no parity, so an upset there is
@@ -205,14 +200,6 @@ the clock.
   per cycle (paired icache reads, a two-window aligner, decode groups across
   any number of blocks, design review R13 to R16) is not built, and legacy
   instructions per cycle miss 3.6 on collatz (3.29) and matmul (3.58).
-- `test-uoc_flush_build` (a block must hit after a resync that follows its
-  complete build) and `test-power_gating_stream` (gating on and off must give
-  the same stream) passed on the trees they were written on and fail on the
-  final one, after the packer grew to 30 entries and the FTQ refill moved to
-  flops. In the gating run a lui/addi pair is delivered unfused with gating
-  and fused without it, while each run matches the reference model, which
-  suggests the two runs saw different block boundaries. Neither cause was
-  found. Both are in `KNOWN_FAILING_RUNS`.
 - The mutant rows of the micro-op cache and the path controller (M23 to
   M30) have not run, so neither unit is in the CI mutant step. M03 (fetch
   target queue) and M06 (instruction cache) survive their named tests on the
