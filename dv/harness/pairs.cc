@@ -846,27 +846,27 @@ void pair_rotated_loop(Bench& bench) {
 
 // C1: U1 hands a block sent to the legacy path right behind a micro-op
 // cache hit the hit's dangling halfword and its instruction cache pointer.
-// Here stale_a hits, and the ITLB holds the lookup of the next page so that
-// the block after it waits in front of U1. Meanwhile a snoop of stale_m's
-// line finds a flipped tag in every way of the set, which drops stale_a's
-// line too and with it the entries of stale_a and of the block after it.
-// That block then goes to the legacy path with the pointer of a line that
-// is gone, and must never be built from it (the inclusion and stale carry
-// assertions watch every commit). Every other round then snoops stale_a's
-// line with a new straddler, so that an entry built from the stale pointer
-// would deliver the old bytes. A round in which the FTQ still retains a
-// copy of stale_m resyncs and proves nothing, so only some rounds count.
+// Here the predictor stops offering right after stale_a, so that the block
+// after it is not even in the FTQ while stale_a hits and the older blocks
+// drain. Then a snoop of stale_m's line meets a flipped tag in every way of
+// the set, which drops stale_a's line too and with it the entries of
+// stale_a and of the block after it. That block then goes to the legacy
+// path with the pointer of a line that is gone, and must never be built
+// from it (the inclusion and stale carry assertions watch every commit).
+// Every other round then snoops stale_a's line with a new straddler, so that
+// an entry built from the stale pointer would deliver the old bytes. A
+// round in which the FTQ still retains a copy of stale_m, or took the next
+// block with stale_a, resyncs and proves nothing, so only some rounds count.
 void uoc_stale_carry(Bench& bench) {
   const unsigned kRounds = 24;
   const unsigned kValidRounds = 2;
-  const uint64_t kHold = 20;
+  const uint64_t kHold = 40;
   const int kTagBits = 30;
   if (!bench.options.uoc) bench.fail("this test needs the micro-op cache on (--uoc on)");
   Symbols symbols = symbols_of(bench);
   uint64_t head = at(bench, symbols, "stale_a");
   uint64_t straddler = at(bench, symbols, "stale_strad");
   uint64_t armed = at(bench, symbols, "stale_m_armed") + 2;
-  uint64_t held_vpn = (straddler + 2) >> 12;
   uint64_t snoop_line = at(bench, symbols, "stale_m") >> 6;
   uint64_t head_line = head >> 6;
   int set = int(head_line & 255);
@@ -876,13 +876,11 @@ void uoc_stale_carry(Bench& bench) {
   bench.write_register(reg::kCtrl, 0x3);  // UOC_EN and GATE_EN, so every legacy block may be built
   bench.write_register(reg::kBkpt0, armed | reg::kBkptEnable);
 
-  enum class Step { kIdle, kHold, kSnoop, kRelease, kCheck, kChange };
+  enum class Step { kIdle, kArm, kHold, kSnoop, kRelease, kCheck, kChange };
   struct State {
     Step step = Step::kIdle;
     uint64_t since = 0;
     uint64_t at = 0;
-    bool request = false;
-    uint64_t vpn = 0;
     uint64_t head_cached = 0;  // cycle the head's first micro-op last came from the cache
     uint64_t resyncs = 0;
     bool accepted = false;
@@ -897,10 +895,12 @@ void uoc_stale_carry(Bench& bench) {
   PairMonitor monitor(bench);
   monitor.attach();
 
-  monitor.after_sample = [&bench, state] {
-    Vtk_frontend& d = bench.dut();
-    state->request = d.itlb_req_valid_o;
-    state->vpn = d.itlb_req_vpn_o;
+  bench.on_block = [&bench, state, head](Block& block) {
+    State& s = *state;
+    if (s.step != Step::kArm || block.start_pc != head) return;
+    bench.predictor_hold = true;
+    s.step = Step::kHold;
+    s.at = bench.now();
   };
 
   monitor.on_uop = [&bench, state, head, straddler, kRounds](const ModelUop& uop, const Block&, bool correct) {
@@ -916,18 +916,12 @@ void uoc_stale_carry(Bench& bench) {
     if (s.step == Step::kIdle && s.rounds >= kRounds) bench.end_trace(4000);
   };
 
-  // A lookup is taken only from the cycle after it is seen, so that the
-  // lookup of the held page can be kept waiting from its first cycle.
-  bench.itlb_ready = 0;
-  bench.on_cycle = [&bench, state, held_vpn, snoop_line, head_line, straddler, kRounds, kHold] {
+  bench.on_cycle = [&bench, state, snoop_line, head_line, straddler, kRounds, kHold] {
     State& s = *state;
-    bool held = s.request && s.vpn == held_vpn;
     switch (s.step) {
       case Step::kIdle:
-        if (held && s.rounds < kRounds && bench.now() > s.since + 200 && !bench.snoop_busy() && !bench.trapped()) {
-          s.step = Step::kHold;
-          s.at = bench.now();
-        }
+        if (s.rounds < kRounds && bench.now() > s.since + 200 && !bench.snoop_busy() && !bench.trapped())
+          s.step = Step::kArm;
         break;
       case Step::kHold:
         if (bench.now() < s.at + kHold || bench.snoop_busy()) break;
@@ -935,7 +929,7 @@ void uoc_stale_carry(Bench& bench) {
         s.accepted = false;
         s.flip = true;
         s.flipped.clear();
-        bench.note("snoop of the legacy-only block's line while the next page waits");
+        bench.note("snoop of the legacy-only block's line while the predictor waits");
         bench.send_snoop(
             snoop_line,
             [&bench, state] {
@@ -949,7 +943,9 @@ void uoc_stale_carry(Bench& bench) {
             });
         break;
       case Step::kRelease:
-        if (bench.now() >= s.at) s.step = Step::kCheck;
+        if (bench.now() < s.at) break;
+        bench.predictor_hold = false;
+        s.step = Step::kCheck;
         break;
       case Step::kChange: {
         if (bench.snoop_busy()) break;
@@ -975,8 +971,6 @@ void uoc_stale_carry(Bench& bench) {
       default:
         break;
     }
-    bool hold = held && (s.step == Step::kHold || s.step == Step::kSnoop || s.step == Step::kRelease);
-    bench.itlb_ready = s.request && !hold ? 1 : 0;
   };
 
   bench.upset_hook = [&bench, state, set, kTagBits](const char* name, int row, int) {
