@@ -20,12 +20,12 @@ module tk_decoder
     // MICRO-OPS TO THE QUEUE
     output logic [DECODE_WIDTH-1:0] uop_valid_o,
     output uop_t [DECODE_WIDTH-1:0] uop_o,
-    output logic [             1:0] done_valid_o,
-    output seq_t [             1:0] done_seq_o,
+    output logic [  DONE_WIDTH-1:0] done_valid_o,
+    output seq_t [  DONE_WIDTH-1:0] done_seq_o,
     input  logic                    uop_ready_i
 );
 
-  localparam int unsigned DONE_SLOTS = 2;
+  localparam int unsigned DONE_INDEX_W = $clog2(DONE_WIDTH);
   localparam int unsigned POSITION_W = $clog2(ALIGN_WIDTH + 1);
   localparam logic [COUNT_W-1:0] PENDING_MAX = COUNT_W'(HALFWORDS - 1);
   localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
@@ -46,7 +46,7 @@ module tk_decoder
   // HANDSHAKE
   logic [ALIGN_WIDTH-1:0] d1_valid_q;
   logic [DECODE_WIDTH-1:0] out_valid_q;
-  logic [DONE_SLOTS-1:0] done_valid_q;
+  logic [DONE_WIDTH-1:0] done_valid_q;
   logic out_busy;
   logic out_ready;
   logic d1_ready;
@@ -236,8 +236,8 @@ module tk_decoder
   // The fifth slot only ever completes a pair, so outputs draw from slots 0 to 3.
   logic [DECODE_WIDTH-1:0] out_valid_d;
   uop_t [DECODE_WIDTH-1:0] out_uop_d;
-  logic [  DONE_SLOTS-1:0] done_valid_d;
-  seq_t [  DONE_SLOTS-1:0] done_seq_d;
+  logic [  DONE_WIDTH-1:0] done_valid_d;
+  seq_t [  DONE_WIDTH-1:0] done_seq_d;
 
   always_comb begin
     for (int unsigned k = 0; k < DECODE_WIDTH; k++) begin
@@ -252,17 +252,30 @@ module tk_decoder
     end
   end
 
+  // DONE REPORTS
+  // Each block end goes to the report after the ends before it, so the
+  // reports stay contiguous and oldest first.
+  logic [ALIGN_WIDTH-1:0] block_end;
+  logic [ALIGN_WIDTH-1:0][DONE_INDEX_W-1:0] done_index;
+
   always_comb begin
-    done_valid_d = '0;
-    done_seq_d   = '0;
+    logic [DONE_INDEX_W-1:0] ends_before;
+    ends_before = '0;
     for (int unsigned i = 0; i < ALIGN_WIDTH; i++) begin
-      if (d1_valid_q[i] && d1_q[i].last) begin
-        if (!done_valid_d[0]) begin
-          done_valid_d[0] = 1'b1;
-          done_seq_d[0]   = d1_q[i].uop.seq;
-        end else begin
-          done_valid_d[1] = 1'b1;
-          done_seq_d[1]   = d1_q[i].uop.seq;
+      block_end[i]  = d1_valid_q[i] && d1_q[i].last;
+      done_index[i] = ends_before;
+      ends_before   = ends_before + DONE_INDEX_W'(block_end[i]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < DONE_WIDTH; k++) begin
+      done_valid_d[k] = 1'b0;
+      done_seq_d[k]   = '0;
+      for (int unsigned i = k; i < ALIGN_WIDTH; i++) begin
+        if (block_end[i] && done_index[i] == DONE_INDEX_W'(k)) begin
+          done_valid_d[k] = 1'b1;
+          done_seq_d[k]   = d1_q[i].uop.seq;
         end
       end
     end
@@ -270,7 +283,7 @@ module tk_decoder
 
   // OUTPUT REGISTER
   uop_t [DECODE_WIDTH-1:0] out_uop_q;
-  seq_t [  DONE_SLOTS-1:0] done_seq_q;
+  seq_t [  DONE_WIDTH-1:0] done_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,18 +318,9 @@ module tk_decoder
   assign done_seq_o = done_seq_q;
 
   // ASSERTIONS
-  logic [ALIGN_WIDTH-1:0] slot_last;
-  logic [ALIGN_WIDTH-1:0] block_change;
   logic out_held;
 
   assign out_held = out_busy && !uop_ready_i && !flush_i;
-
-  always_comb begin
-    for (int unsigned i = 0; i < ALIGN_WIDTH; i++) begin
-      slot_last[i] = slot_valid_i[i] && slot_i[i].last;
-    end
-    block_change = {slot_last[ALIGN_WIDTH-2:0] & slot_valid_i[ALIGN_WIDTH-1:1], 1'b0};
-  end
 
   `TK_ASSERT_KNOWN(a_slot_ready_known, slot_ready_o)
   `TK_ASSERT_KNOWN(a_uop_valid_known, uop_valid_o)
@@ -324,10 +328,10 @@ module tk_decoder
   `TK_ASSERT(a_pending_bound, pending_q <= PENDING_MAX)
   `TK_ASSERT(a_emit_bound, d1_valid_q[0] |-> $countones(emit) <= int'(DECODE_WIDTH))
   `TK_ASSERT(a_fifth_completes_pair, d1_valid_q[ALIGN_WIDTH-1] |-> second[ALIGN_WIDTH-1])
-  `TK_ASSERT(a_done_bound, slot_valid_i[0] |-> $countones(slot_last) <= int'(DONE_SLOTS))
-  `TK_ASSERT(a_two_blocks, slot_valid_i[0] |-> $countones(block_change) <= 1)
   `TK_ASSERT(a_uop_contiguous,
              (uop_valid_o[DECODE_WIDTH-1:1] & ~uop_valid_o[DECODE_WIDTH-2:0]) == '0)
+  `TK_ASSERT(a_done_contiguous,
+             (done_valid_o[DONE_WIDTH-1:1] & ~done_valid_o[DONE_WIDTH-2:0]) == '0)
   `TK_ASSERT(a_slot_contiguous,
              (slot_valid_i[ALIGN_WIDTH-1:1] & ~slot_valid_i[ALIGN_WIDTH-2:0]) == '0)
   `TK_ASSERT(a_uop_valid_stable, out_held |=> $stable(uop_valid_o))
@@ -342,6 +346,8 @@ module tk_decoder
     if (i > 0) begin : g_block
       `TK_ASSERT(a_block_order,
                  slot_valid_i[i] && slot_i[i].seq != slot_i[i-1].seq |-> slot_i[i-1].last)
+      `TK_ASSERT(a_block_consecutive,
+                 slot_valid_i[i] && slot_i[i-1].last |-> slot_i[i].seq == slot_i[i-1].seq + 1'b1)
     end
     if (i < ALIGN_WIDTH - 1) begin : g_pair
       `TK_ASSERT(a_pair_in_block,
@@ -359,7 +365,8 @@ module tk_decoder
 
   `TK_COVER(c_four_uops, uop_valid_o == '1 && uop_ready_i)
   `TK_COVER(c_fused_fifth, d1_take && d1_valid_q[ALIGN_WIDTH-1])
-  `TK_COVER(c_two_blocks_done, done_valid_o == '1 && uop_ready_i)
+  `TK_COVER(c_two_blocks_done, done_valid_o[1] && uop_ready_i)
+  `TK_COVER(c_three_blocks_done, done_valid_o[2] && uop_ready_i)
   `TK_COVER(c_nop_carried, d1_take && pending_q != '0)
 
 endmodule

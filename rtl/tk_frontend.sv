@@ -269,10 +269,8 @@ module tk_frontend
 
   // TIE-OFFS UNTIL THE PAIR PATH LANDS
   // The instruction cache still takes one block and sends one window per
-  // cycle, and the decoder reports two blocks, so the upper slots stay empty.
+  // cycle, so the upper slots stay empty.
   logic fetch_ready;
-  logic [1:0] decoder_done_valid;
-  seq_t [1:0] decoder_done_seq;
 
   assign fetch_take[0] = fetch_valid[0] && fetch_ready;
   assign fetch_take[FETCH_WIDTH-1:1] = '0;
@@ -284,13 +282,6 @@ module tk_frontend
 
   assign window_valid[FETCH_WIDTH-1:1] = '0;
   assign window[FETCH_WIDTH-1:1] = '0;
-
-  always_comb begin
-    dec_done_valid = '0;
-    dec_done_seq = '0;
-    dec_done_valid[1:0] = decoder_done_valid;
-    dec_done_seq[1:0] = decoder_done_seq;
-  end
 
   tk_icache u_icache (
       .clk_i               (clk_i),
@@ -371,8 +362,8 @@ module tk_frontend
       .slot_ready_o(slot_ready),
       .uop_valid_o (dec_valid),
       .uop_o       (dec_uop),
-      .done_valid_o(decoder_done_valid),
-      .done_seq_o  (decoder_done_seq),
+      .done_valid_o(dec_done_valid),
+      .done_seq_o  (dec_done_seq),
       .uop_ready_i (dec_ready)
   );
 
