@@ -31,8 +31,9 @@ Units
      - 32 blocks, translation, breakpoint masks, in-order issue from two
        presentation registers, retention, release, resync PC, snoop compare
    * - ``tk_icache``
-     - tags and data per way behind ``tk_ram_1p``, valid bits, pseudo-LRU and
-       way predictor in flops, replay, parity, miss and fill, snoop, fence.i
+     - two blocks per cycle, tags and data in banks behind ``tk_ram_1p``,
+       valid bits, pseudo-LRU and way predictor in flops, redo queue, parity,
+       miss and fill, snoop, fence.i
    * - ``tk_aligner``
      - fetch buffer on credit, boundary prefix, straddler carry, fusion
        pairing, groups of up to five slots
@@ -147,6 +148,86 @@ Snoop check
 The instruction cache sends the snooped line to the FTQ for one cycle. The
 FTQ answers in the next cycle and, on a hit, resyncs in that same cycle. The
 cache acks the snoop after the answer.
+
+Instruction cache
+-----------------
+
+The cache is 4 ways of 256 sets of 64-byte lines. Each way's tags sit in two
+banks by set parity and its data in two banks by the half-line bit, so two
+blocks can be read in one cycle when they do not meet in a bank. Valid bits,
+pseudo-LRU trees and the way predictor sit in flops and are read for two
+sets per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - banks per way
+     - rows
+     - row contents
+     - macro
+   * - tag
+     - 2, by set bit 0
+     - 128, row set / 2
+     - 30-bit tag, parity bit, padding to 64 bits
+     - ``fakeram7_128x64``
+   * - data
+     - 2, by PA bit 5
+     - 256, row set
+     - 32-byte window, one parity bit per byte
+     - ``fakeram7_256x256`` and ``fakeram7_256x32``
+
+The tag banks hold 3,968 bits each, under the wrapper's flop threshold, so
+their words are padded to the macro width to keep them in macros. In the
+layout the RAMs are named ``g_way[N].g_bank[B].u_tag`` and
+``g_way[N].g_bank[B].u_data``.
+
+I1 and pairs
+~~~~~~~~~~~~
+
+I1 takes slot 0 of the legacy issue queue, or both slots when slot 1 is
+offered, two credits are free and no fill write or snoop takes the cycle. A
+pair reads the tag bank of each block's set in all 4 ways and the data bank
+of each block's window in the predicted way of its set. Blocks in one line
+share the tag read, and blocks in one window share the data row. Otherwise
+the two sets differ in parity and the two windows in bank, so each bank is
+asked for one row at most. The data-read event counts the data banks read in
+the cycle.
+
+A fill write or a snoop's tag read takes the whole I1 slot. The snoop reads
+only the tag bank of its own set.
+
+I2 outcomes
+~~~~~~~~~~~
+
+Each block of a pair is compared on its own. A block is delivered when its
+predicted way holds its line with good tag and data parity and no other
+valid way of its set fails tag parity. Otherwise the oldest block that is
+not delivered acts:
+
+- When another way holds the line with good parity, or the predicted way
+  hit beside a failing way, the block is read again in that way (a replay)
+  and the predictor is trained.
+- Otherwise it misses. Every failing way and the victim are invalidated
+  with one eviction notice for the block's set, and ERRINFO names the line.
+
+The acting block, every younger block at I2 and the blocks at I1 in the same
+cycle go to the redo queue, ahead of any queued blocks. So a pair whose
+older block fails is read again whole, and a pair whose younger block alone
+fails still delivers the older one. Queued blocks are read one per cycle,
+the acting block in its replay way, and new blocks wait until the queue is
+empty. The queue holds at most the blocks of I1 and I2 (4), because nothing
+new enters while it is not empty.
+
+Only one miss is outstanding. A block that misses while the miss unit is
+busy waits at the head of the queue until it is free, so a pair that misses
+in two lines starts the older miss first. When the older block of a pair
+misses and the younger lies in the same line, both ride on the fill and
+both windows leave with the last beat. After a fill error only the older
+block gets its fault window, and the queue is emptied.
+
+Windows leave one cycle after I2, or with the last beat, oldest in slot 0.
+Slot 1's previous-line pointer is taken from slot 0 of the same cycle.
 
 Micro-op cache path
 -------------------

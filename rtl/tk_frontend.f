@@ -9,6 +9,10 @@ tk_icache_arrays.sv
 tk_icache_state.sv
 tk_icache_miss.sv
 tk_icache_snoop.sv
+tk_icache_lookup.sv
+tk_icache_redo.sv
+tk_icache_window.sv
+tk_icache_fence.sv
 tk_icache.sv
 tk_aligner_fetch_buffer.sv
 tk_aligner_boundary.sv

@@ -190,7 +190,7 @@ module tk_frontend
   logic fencei_flash;
 
   // STATUS AND EVENTS
-  logic ic_data_read;
+  logic [1:0] ic_data_reads;
   logic parity_error;
   logic snoop_hit;
   errinfo_t errinfo;
@@ -270,31 +270,24 @@ module tk_frontend
   // TIE-OFFS UNTIL THE PAIR PATH LANDS
   // The instruction cache still takes one block and sends one window per
   // cycle, so the upper slots stay empty.
-  logic fetch_ready;
+  logic [FETCH_WIDTH-1:0] icache_fetch_valid;
+  logic [FETCH_WIDTH-1:0] icache_credit;
 
-  assign fetch_take[0] = fetch_valid[0] && fetch_ready;
-  assign fetch_take[FETCH_WIDTH-1:1] = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *) logic unused_fetch_pair;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_fetch_pair = ^fetch[FETCH_WIDTH-1:1];
-
-  assign window_valid[FETCH_WIDTH-1:1] = '0;
-  assign window[FETCH_WIDTH-1:1] = '0;
+  assign icache_fetch_valid = {{(FETCH_WIDTH - 1) {1'b0}}, fetch_valid[0]};
+  assign icache_credit = {{(FETCH_WIDTH - 1) {1'b0}}, window_credit};
 
   tk_icache u_icache (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .flush_i             (flush),
-      .fetch_valid_i       (fetch_valid[0]),
-      .fetch_ready_o       (fetch_ready),
-      .fetch_i             (fetch[0]),
+      .fetch_valid_i       (icache_fetch_valid),
+      .fetch_i             (fetch),
+      .fetch_take_o        (fetch_take),
       .wake_first_i        (wake_first),
       .data_clk_en_i       (ic_data_en),
-      .window_valid_o      (window_valid[0]),
-      .window_o            (window[0]),
-      .window_credit_i     (window_credit),
+      .window_valid_o      (window_valid),
+      .window_o            (window),
+      .window_credit_i     (icache_credit),
       .l2_req_valid_o      (l2_req_valid_o),
       .l2_req_ready_i      (l2_req_ready_i),
       .l2_req_line_o       (l2_req_line_o),
@@ -318,7 +311,7 @@ module tk_frontend
       .fencei_resync_req_o (fencei_resync_req),
       .fencei_flash_o      (fencei_flash),
       .resync_valid_i      (resync_valid),
-      .ic_data_read_o      (ic_data_read),
+      .ic_data_reads_o     (ic_data_reads),
       .parity_error_o      (parity_error),
       .snoop_hit_o         (snoop_hit),
       .errinfo_o           (errinfo),
@@ -596,7 +589,7 @@ module tk_frontend
     events.uops_uoc = deliver_uoc;
     events.uops_legacy = deliver_legacy;
     events.insts = deliver_insts;
-    events.ic_data_read = ic_data_read;
+    events.ic_data_read = ic_data_reads;
     events.parity_error = parity_error;
     events.snoop_hit = snoop_hit;
     events.resync = resync_valid;

@@ -1,4 +1,4 @@
-// Instruction cache: 64 KiB, 4 ways, way prediction, parity, L2 fill and snoop.
+// Instruction cache: 64 KiB, 4 ways, two blocks per cycle, way prediction, parity, L2 fill and snoop.
 `include "tk_assert.svh"
 
 module tk_icache
@@ -12,16 +12,16 @@ module tk_icache
     input logic flush_i,
 
     // FETCH REQUESTS
-    input  logic   fetch_valid_i,
-    output logic   fetch_ready_o,
-    input  fetch_t fetch_i,
-    input  logic   wake_first_i,   // this fetch is the first after a wake and goes ahead of a snoop
-    input  logic   data_clk_en_i,  // clock enable of the data RAMs
+    input logic [FETCH_WIDTH-1:0] fetch_valid_i,
+    input fetch_t [FETCH_WIDTH-1:0] fetch_i,
+    output logic [FETCH_WIDTH-1:0] fetch_take_o,
+    input logic wake_first_i,  // slot 0 is the first fetch after a wake and goes ahead of a snoop
+    input logic data_clk_en_i,  // clock enable of the data RAMs
 
     // WINDOWS TO THE ALIGNER
-    output logic    window_valid_o,
-    output window_t window_o,
-    input  logic    window_credit_i,
+    output logic    [FETCH_WIDTH-1:0] window_valid_o,
+    output window_t [FETCH_WIDTH-1:0] window_o,
+    input  logic    [FETCH_WIDTH-1:0] window_credit_i,
 
     // L2
     output logic                       l2_req_valid_o,
@@ -55,22 +55,29 @@ module tk_icache
     input  logic resync_valid_i,
 
     // STATUS
-    output logic     ic_data_read_o,
-    output logic     parity_error_o,
-    output logic     snoop_hit_o,
-    output errinfo_t errinfo_o,
+    output logic     [1:0] ic_data_reads_o,  // data bank reads this cycle, 0 to 2
+    output logic           parity_error_o,
+    output logic           snoop_hit_o,
+    output errinfo_t       errinfo_o,
 
     // PATH CONTROLLER
     output logic miss_open_o,  // a miss is held or owed beats, a poisoned one included
     output logic fill_write_o  // a fill writes the data RAMs this cycle
 );
 
+  localparam int unsigned LANES = FETCH_WIDTH;
   localparam int unsigned BANKS = 2;
   localparam int unsigned CREDIT_W = $clog2(FETCH_BUF_DEPTH + 1);
+  localparam int unsigned REDO_COUNT_W = $clog2(2 * FETCH_WIDTH + 1);
+  localparam int unsigned PUSH = 2 * LANES;
 
   // PA WINDOW FIELDS
   localparam int unsigned SET_LSB = 1;  // bit 0 is the half line
   localparam int unsigned TAG_LSB = SET_LSB + IC_SET_W;
+
+  if (LANES != 2) begin : g_lanes_check
+    $error("The pair rules assume exactly two fetch slots");
+  end
 
   function automatic logic [IC_WAYS-1:0] way_onehot(logic [IC_WAY_W-1:0] way);
     return IC_WAYS'(1'b1) << way;
@@ -87,36 +94,29 @@ module tk_icache
   endfunction
 
   // UNIT SIGNALS
-  logic [IC_WAY_W-1:0] predict_way;
-  logic [IC_WAYS-1:0] lookup_valid;
-  logic [IC_WAY_W-1:0] lookup_lru_way;
+  logic [LANES-1:0][IC_WAY_W-1:0] predict_way;
+  logic [LANES-1:0][IC_WAYS-1:0] lookup_valid;
+  logic [LANES-1:0][IC_WAY_W-1:0] lookup_lru_way;
   logic [IC_WAYS-1:0] snoop_valid;
 
   logic [BANKS-1:0][IC_WAYS-1:0] tag_en;
   logic tag_we;
-  logic [IC_SET_W-1:0] tag_set;
-  logic [BANKS-1:0][IC_WAYS-1:0][IC_TAG_W-1:0] tag_bank_rdata;
-  logic [BANKS-1:0][IC_WAYS-1:0] tag_bank_parity_ok;
-  logic [IC_WAYS-1:0][IC_TAG_W-1:0] tag_rdata;
-  logic [IC_WAYS-1:0] tag_parity_ok;
-  logic [IC_WAYS-1:0][IC_TAG_W-1:0] snoop_tag_rdata;
-  logic [IC_WAYS-1:0] snoop_tag_parity_ok;
+  logic [BANKS-1:0][IC_SET_W-2:0] tag_row;
+  logic [BANKS-1:0][IC_WAYS-1:0][IC_TAG_W-1:0] tag_rdata;
+  logic [BANKS-1:0][IC_WAYS-1:0] tag_parity_ok;
   logic [BANKS-1:0][IC_WAYS-1:0] data_en;
   logic data_we;
-  logic [IC_SET_W-1:0] data_set;
-  logic [BANKS-1:0][IC_SET_W-2:0] tag_row;
   logic [BANKS-1:0][IC_SET_W-1:0] data_row;
-  logic data_bank;
-  logic [BANKS-1:0][WINDOW_BITS-1:0] data_bank_rdata;
-  logic [BANKS-1:0] data_bank_parity_ok;
-  logic [WINDOW_BITS-1:0] data_rdata;
-  logic data_parity_ok;
+  logic [BANKS-1:0][WINDOW_BITS-1:0] data_rdata;
+  logic [BANKS-1:0] data_parity_ok;
 
   logic miss_start;
+  logic miss_start_second;
   logic [IC_WAY_W-1:0] miss_start_victim;
   logic miss_busy;
   logic miss_stall;
   pa_line_t miss_line;
+  logic [IC_SET_W-1:0] miss_set;
   logic [IC_WAY_W-1:0] miss_victim;
   logic miss_snoop_poison;
   logic fence_flash;
@@ -126,10 +126,11 @@ module tk_icache
   logic [WINDOW_BITS-1:0] fill_write_data;
   logic fill_grant;
   logic install;
-  logic forward_valid;
-  fetch_t forward_fetch;
-  logic [WINDOW_BITS-1:0] forward_data;
+  logic [LANES-1:0] forward_valid;
+  fetch_t [LANES-1:0] forward_fetch;
+  logic [LANES-1:0][WINDOW_BITS-1:0] forward_data;
   logic forward_error;
+  logic forward_fault;
 
   logic snoop_request;
   logic snoop_urgent;
@@ -137,6 +138,7 @@ module tk_icache
   logic snoop_first;
   logic snoop_grant;
   pa_line_t snoop_line;
+  logic [IC_SET_W-1:0] snoop_set;
   logic snoop_evict_valid;
   logic [IC_WAYS-1:0] snoop_evict_ways;
   logic snoop_hit;
@@ -147,62 +149,92 @@ module tk_icache
   logic [CREDIT_W-1:0] credits_q;
   logic drop_q;  // after a fault window, until the next flush
 
-  logic replay_valid_q;
-  logic replay_wait_q;  // a miss that waits for the miss unit to free up
-  logic [IC_WAY_W-1:0] replay_way_q;
-  fetch_t replay_fetch_q;
+  logic redo_valid;
+  fetch_t redo_fetch;
+  logic redo_wait;
+  logic redo_way_valid;
+  logic [IC_WAY_W-1:0] redo_way;
+  logic [REDO_COUNT_W-1:0] redo_count;
 
-  logic held_valid_q;  // younger block squashed at I1 behind a replay or miss
-  fetch_t held_fetch_q;
-
-  logic i2_valid_q;
+  logic [LANES-1:0] i2_valid_q;
   logic i2_pass_q;  // translation fault, no array access
-  logic [IC_WAY_W-1:0] i2_way_q;
-  fetch_t i2_fetch_q;
+  logic [LANES-1:0][IC_WAY_W-1:0] i2_way_q;
+  fetch_t [LANES-1:0] i2_fetch_q;
+  logic [LANES-1:0] i2_wait_q;
+  logic [LANES-1:0] i2_way_valid_q;
 
   // SLOT ARBITRATION
   // Fill writes come first, then a snoop that has waited its limit, then
   // fetches. A younger snoop takes a slot with no fetch and no tag write.
   // The first fetch after a wake goes ahead of an urgent snoop, so that the
   // wake bound holds. No fill is open then, because the path sleeps only
-  // with no miss open, and the snoop takes the next slot.
+  // with no miss open, and the snoop takes the next slot. A fill or snoop
+  // takes the slot of both blocks.
   logic fetch_slot;
-  logic fetch_accept;
-  logic new_go;
-  logic replay_ready;
-  logic held_ready;
+  logic redo_ready;
+  logic redo_go;
+  logic [LANES-1:0] take;
+  logic [LANES-1:0] new_go;
   logic i1_go;
-  logic i1_read;
+  logic [LANES-1:0] i1_valid;
   logic i1_pass;
-  fetch_t i1_fetch;
-  logic [IC_WAY_W-1:0] i1_way;
-  logic [IC_SET_W-1:0] i1_set;
+  logic [LANES-1:0] i1_read;
+  fetch_t [LANES-1:0] i1_fetch;
+  logic [LANES-1:0] i1_wait;
+  logic [LANES-1:0] i1_way_valid;
+  logic [LANES-1:0][IC_WAY_W-1:0] i1_way;
+  logic [LANES-1:0][IC_SET_W-1:0] i1_set;
+  pa_line_t [LANES-1:0] i1_line;
+  logic [LANES-1:0] i1_bank;
 
-  assign snoop_yield = snoop_urgent && wake_first_i && fetch_valid_i;
+  assign snoop_yield = snoop_urgent && wake_first_i && fetch_valid_i[0];
   assign snoop_first = snoop_urgent && !snoop_yield;
   assign fetch_slot = !fill_write && !snoop_first;
-  assign fetch_ready_o = rst_ni && (drop_q || (credits_q != '0 && !replay_valid_q &&
-      !held_valid_q && !miss_stall && fetch_slot));
-  assign fetch_accept = fetch_valid_i && fetch_ready_o;
-  assign new_go = fetch_accept && !drop_q;
-  assign replay_ready = replay_valid_q && !(replay_wait_q && miss_busy);
-  assign held_ready = held_valid_q && !replay_valid_q && !miss_stall;
-  assign i1_go = fetch_slot && (replay_ready || held_ready || new_go);
+
+  // A queued block goes first and alone. New blocks need the queue empty and
+  // a credit each, and slot 1 is offered only as the pair of slot 0.
+  assign redo_ready = redo_valid && !miss_stall && !(redo_wait && miss_busy);
+  assign redo_go = fetch_slot && redo_ready;
 
   always_comb begin
-    if (replay_ready) begin
-      i1_fetch = replay_fetch_q;
-    end else if (held_ready) begin
-      i1_fetch = held_fetch_q;
-    end else begin
-      i1_fetch = fetch_i;
+    take = '0;
+    if (drop_q) begin
+      take = fetch_valid_i;
+    end else if (fetch_slot && !redo_valid && !miss_stall && credits_q != '0) begin
+      take[0] = fetch_valid_i[0];
+      take[1] = fetch_valid_i[0] && fetch_valid_i[1] && credits_q > CREDIT_W'(1);
     end
   end
 
-  assign i1_set = i1_fetch.pa_window[TAG_LSB-1:SET_LSB];
-  assign i1_way = (replay_ready && !replay_wait_q) ? replay_way_q : predict_way;
-  assign i1_pass = i1_fetch.fault != FAULT_NONE;
-  assign i1_read = i1_go && !i1_pass;
+  assign fetch_take_o = rst_ni ? take : '0;
+  assign new_go = drop_q ? '0 : take;
+  assign i1_go = redo_go || new_go[0];
+
+  always_comb begin
+    i1_fetch = fetch_i;
+    i1_valid = new_go;
+    i1_wait = '0;
+    i1_way_valid = '0;
+    i1_way = predict_way;
+    if (redo_go) begin
+      i1_fetch[0] = redo_fetch;
+      i1_valid = 2'b01;
+      i1_wait[0] = redo_wait;
+      i1_way_valid[0] = redo_way_valid;
+      if (redo_way_valid) begin
+        i1_way[0] = redo_way;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_i1
+    assign i1_set[lane]  = i1_fetch[lane].pa_window[TAG_LSB-1:SET_LSB];
+    assign i1_line[lane] = i1_fetch[lane].pa_window[PA_WINDOW_W-1:SET_LSB];
+    assign i1_bank[lane] = i1_fetch[lane].pa_window[0];
+    assign i1_read[lane] = i1_valid[lane] && !i1_pass;
+  end
+
+  assign i1_pass = i1_fetch[0].fault != FAULT_NONE;
 
   assign fill_grant = fill_write && !(fill_write_tag && snoop_first);
   assign install = fill_grant && fill_write_tag;
@@ -210,47 +242,56 @@ module tk_icache
       (snoop_first || (!i1_go && !(fill_write && fill_write_tag)));
 
   // ARRAY PORTS
-  logic [IC_SET_W-1:0] miss_set;
-
+  // Both blocks of a pair lie in one line, or in lines of opposite set
+  // parity with windows in opposite data banks, so no bank is asked for two
+  // rows. A pair in one window reads one data row.
   assign miss_set = miss_line[IC_SET_W-1:0];
+  assign snoop_set = snoop_line[IC_SET_W-1:0];
 
   always_comb begin
-    tag_en  = '0;
-    tag_we  = 1'b0;
-    tag_set = i1_set;
+    tag_en = '0;
+    tag_we = 1'b0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      tag_row[bank] = i1_set[0][IC_SET_W-1:1];
+    end
     if (install) begin
       tag_we = 1'b1;
-      tag_set = miss_set;
-      tag_en[tag_set[0]] = way_onehot(miss_victim);
+      tag_en[miss_set[0]] = way_onehot(miss_victim);
+      tag_row[miss_set[0]] = miss_set[IC_SET_W-1:1];
     end else if (snoop_grant) begin
-      tag_set = snoop_line[IC_SET_W-1:0];
-      tag_en[tag_set[0]] = '1;
-    end else if (i1_read) begin
-      tag_en[tag_set[0]] = '1;
+      tag_en[snoop_set[0]]  = '1;
+      tag_row[snoop_set[0]] = snoop_set[IC_SET_W-1:1];
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i1_read[lane]) begin
+          tag_en[i1_set[lane][0]]  = '1;
+          tag_row[i1_set[lane][0]] = i1_set[lane][IC_SET_W-1:1];
+        end
+      end
     end
   end
 
   always_comb begin
-    data_en   = '0;
-    data_we   = 1'b0;
-    data_set  = i1_set;
-    data_bank = i1_fetch.pa_window[0];
+    data_en = '0;
+    data_we = 1'b0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      data_row[bank] = i1_set[0];
+    end
     if (fill_grant) begin
-      data_set = miss_set;
-      data_bank = fill_write_row;
       data_we = 1'b1;
-      data_en[data_bank] = way_onehot(miss_victim);
-    end else if (i1_read) begin
-      data_en[data_bank] = way_onehot(i1_way);
+      data_en[fill_write_row] = way_onehot(miss_victim);
+      data_row[fill_write_row] = miss_set;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i1_read[lane]) begin
+          data_en[i1_bank[lane]]  = way_onehot(i1_way[lane]);
+          data_row[i1_bank[lane]] = i1_set[lane];
+        end
+      end
     end
   end
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_row
-    assign tag_row[bank]  = tag_set[IC_SET_W-1:1];
-    assign data_row[bank] = data_set;
-  end
-
-  assign ic_data_read_o = i1_read;
+  assign ic_data_reads_o = data_we ? 2'd0 : 2'(|data_en[0]) + 2'(|data_en[1]);
   assign miss_open_o = miss_busy;
   assign fill_write_o = fill_write;
 
@@ -262,90 +303,119 @@ module tk_icache
       .tag_we_i        (tag_we),
       .tag_row_i       (tag_row),
       .tag_wdata_i     (miss_line[PA_LINE_W-1:IC_SET_W]),
-      .tag_o           (tag_bank_rdata),
-      .tag_parity_ok_o (tag_bank_parity_ok),
+      .tag_o           (tag_rdata),
+      .tag_parity_ok_o (tag_parity_ok),
       .data_en_i       (data_en),
       .data_we_i       (data_we),
       .data_row_i      (data_row),
       .data_wdata_i    (fill_write_data),
-      .data_o          (data_bank_rdata),
-      .data_parity_ok_o(data_bank_parity_ok)
+      .data_o          (data_rdata),
+      .data_parity_ok_o(data_parity_ok)
   );
 
   // I2 LOOKUP
-  logic [IC_SET_W-1:0] i2_set;
-  logic [IC_TAG_W-1:0] i2_tag;
-  pa_line_t i2_line;
-  logic [IC_WAYS-1:0] i2_way_onehot;
-  logic [IC_WAYS-1:0] match_ways;
-  logic [IC_WAYS-1:0] good_ways;
-  logic [IC_WAYS-1:0] tag_error_ways;
-  logic [IC_WAYS-1:0] error_ways;
-  logic [IC_WAYS-1:0] other_ways;
-  logic i2_lookup;
+  // Each block of a pair has its own outcome. The oldest block that fails
+  // acts, and every block behind it goes back to the redo queue: a pair
+  // whose older block fails is read again whole, and a pair whose younger
+  // block alone fails delivers the older one.
+  logic [LANES-1:0][IC_SET_W-1:0] i2_set;
+  pa_line_t [LANES-1:0] i2_line;
+  logic [LANES-1:0] i2_lookup;
+  logic [LANES-1:0] lane_ok;
+  logic [LANES-1:0] lane_replay;
+  logic [LANES-1:0][IC_WAY_W-1:0] lane_replay_way;
+  logic [LANES-1:0][IC_WAYS-1:0] lane_error_ways;
+  logic [LANES-1:0][IC_WAYS-1:0] lane_tag_error_ways;
   logic i2_live;
-  logic predicted_good;
-  logic data_error;
-  logic hit;
-  logic deliver_hit;
+  logic i2_same_line;
+
+  assign i2_live = i2_valid_q[0] && !flush_i;
+  assign i2_same_line = i2_line[0] == i2_line[1];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lookup
+    logic tag_bank;
+    logic data_bank;
+
+    assign i2_set[lane] = i2_fetch_q[lane].pa_window[TAG_LSB-1:SET_LSB];
+    assign i2_line[lane] = i2_fetch_q[lane].pa_window[PA_WINDOW_W-1:SET_LSB];
+    assign i2_lookup[lane] = i2_valid_q[lane] && !i2_pass_q;
+    assign tag_bank = i2_set[lane][0];
+    assign data_bank = i2_fetch_q[lane].pa_window[0];
+
+    tk_icache_lookup u_lookup (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .lookup_i        (i2_lookup[lane]),
+        .tag_i           (i2_fetch_q[lane].pa_window[PA_WINDOW_W-1:TAG_LSB]),
+        .way_i           (i2_way_q[lane]),
+        .valid_i         (lookup_valid[lane]),
+        .tag_rdata_i     (tag_rdata[tag_bank]),
+        .tag_parity_ok_i (tag_parity_ok[tag_bank]),
+        .data_parity_ok_i(data_parity_ok[data_bank]),
+        .ok_o            (lane_ok[lane]),
+        .replay_o        (lane_replay[lane]),
+        .replay_way_o    (lane_replay_way[lane]),
+        .error_ways_o    (lane_error_ways[lane]),
+        .tag_error_ways_o(lane_tag_error_ways[lane])
+    );
+  end
+
+  // Acting block
+  logic act;
+  logic act_lane;
+  logic [IC_SET_W-1:0] act_set;
+  fetch_t act_fetch;
+  logic [IC_WAY_W-1:0] act_way;
+  logic [IC_WAYS-1:0] act_valid;
+  logic [IC_WAY_W-1:0] act_lru_way;
+  logic [IC_WAYS-1:0] act_error_ways;
+  logic [IC_WAYS-1:0] act_tag_error_ways;
+  logic act_replay;
+  logic [IC_WAY_W-1:0] act_replay_way;
+  logic [LANES-1:0] deliver_hit;
   logic deliver_pass;
   logic do_replay;
   logic do_miss;
   logic miss_wait;
   logic i2_redo;
 
-  assign i2_set = i2_fetch_q.pa_window[TAG_LSB-1:SET_LSB];
-  assign i2_tag = i2_fetch_q.pa_window[PA_WINDOW_W-1:TAG_LSB];
-  assign i2_line = i2_fetch_q.pa_window[PA_WINDOW_W-1:SET_LSB];
-  assign i2_way_onehot = way_onehot(i2_way_q);
+  assign act_lane = i2_lookup[0] && lane_ok[0];
+  assign act = i2_live && i2_lookup[act_lane] && !lane_ok[act_lane];
+  assign act_set = i2_set[act_lane];
+  assign act_fetch = i2_fetch_q[act_lane];
+  assign act_way = i2_way_q[act_lane];
+  assign act_valid = lookup_valid[act_lane];
+  assign act_lru_way = lookup_lru_way[act_lane];
+  assign act_error_ways = lane_error_ways[act_lane];
+  assign act_tag_error_ways = lane_tag_error_ways[act_lane];
+  assign act_replay = lane_replay[act_lane];
+  assign act_replay_way = lane_replay_way[act_lane];
 
-  assign tag_rdata = tag_bank_rdata[i2_set[0]];
-  assign tag_parity_ok = tag_bank_parity_ok[i2_set[0]];
-  assign snoop_tag_rdata = tag_bank_rdata[snoop_line[0]];
-  assign snoop_tag_parity_ok = tag_bank_parity_ok[snoop_line[0]];
-  assign data_rdata = data_bank_rdata[i2_fetch_q.pa_window[0]];
-  assign data_parity_ok = data_bank_parity_ok[i2_fetch_q.pa_window[0]];
-
-  always_comb begin
-    for (int way = 0; way < IC_WAYS; way++) begin
-      match_ways[way] = lookup_valid[way] && tag_rdata[way] == i2_tag;
-    end
-  end
-
-  // Every valid way with bad tag parity, and the predicted way's row with bad
-  // data parity, is invalidated. An upset can make a tag miss its own line,
-  // so a failing way is dropped whether it matches or not. The lookup then
-  // misses unless another way holds the line with good parity.
-  assign good_ways = match_ways & tag_parity_ok;
-  assign tag_error_ways = lookup_valid & ~tag_parity_ok;
-  assign predicted_good = |(good_ways & i2_way_onehot);
-  assign data_error = predicted_good && !data_parity_ok;
-  assign error_ways = tag_error_ways | (data_error ? i2_way_onehot : '0);
-  assign other_ways = good_ways & ~i2_way_onehot;
-  assign hit = predicted_good && !data_error;
-
-  assign i2_lookup = i2_valid_q && !i2_pass_q;
-  assign i2_live = i2_valid_q && !flush_i;
-  assign deliver_hit = i2_live && !i2_pass_q && hit;
+  assign deliver_hit[0] = i2_live && i2_lookup[0] && lane_ok[0];
+  assign deliver_hit[1] = deliver_hit[0] && i2_lookup[1] && lane_ok[1];
   assign deliver_pass = i2_live && i2_pass_q;
-  assign do_replay = i2_live && !i2_pass_q && !hit && |other_ways;
-  assign do_miss = i2_live && !i2_pass_q && !hit && !(|other_ways);
+  assign do_replay = act && act_replay;
+  assign do_miss = act && !act_replay;
   assign miss_start = do_miss && !miss_busy;
   assign miss_wait = do_miss && miss_busy;
-  assign i2_redo = do_replay || do_miss;
+  assign i2_redo = act;
+
+  // The younger block of a pair in the missing line rides on the fill.
+  assign miss_start_second = miss_start && !act_lane && i2_valid_q[1] && i2_same_line;
 
   // VICTIM
   logic [IC_WAYS-1:0] free_ways;
   logic victim_valid;
 
-  assign free_ways = ~(lookup_valid & ~error_ways);
-  assign miss_start_victim = |free_ways ? lowest_way(free_ways) : lookup_lru_way;
+  assign free_ways = ~(act_valid & ~act_error_ways);
+  assign miss_start_victim = |free_ways ? lowest_way(free_ways) : act_lru_way;
   assign victim_valid = !free_ways[miss_start_victim];
 
   // EVICTION NOTICES
-  // Parity failures and the victim of a new miss come from I2, snoop hits
-  // from the snoop compare. A snoop's tag read holds off I1 for a cycle, so
-  // the two never meet. The valid bits clear in the notice cycle.
+  // Parity failures and the victim of a new miss come from the acting block
+  // at I2, snoop hits from the snoop compare. A snoop's tag read holds off
+  // I1 for a cycle, so the two never meet. The valid bits clear in the
+  // notice cycle.
   logic [IC_WAYS-1:0] victim_evict;
   logic [IC_WAYS-1:0] i2_evict_ways;
   logic i2_parity_error;
@@ -356,9 +426,9 @@ module tk_icache
   logic snoop_hit_q;
   errinfo_t errinfo_q;
 
-  assign i2_parity_error = i2_lookup && |error_ways;
+  assign i2_parity_error = act && |act_error_ways;
   assign victim_evict = (miss_start && victim_valid) ? way_onehot(miss_start_victim) : '0;
-  assign i2_evict_ways = (i2_lookup ? error_ways : '0) | victim_evict;
+  assign i2_evict_ways = (act ? act_error_ways : '0) | victim_evict;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -371,19 +441,19 @@ module tk_icache
     end else begin
       evict_valid_q <= |i2_evict_ways || snoop_evict_valid;
       if (|i2_evict_ways) begin
-        evict_set_q  <= i2_set;
+        evict_set_q  <= act_set;
         evict_ways_q <= i2_evict_ways;
       end else if (snoop_evict_valid) begin
-        evict_set_q  <= snoop_line[IC_SET_W-1:0];
+        evict_set_q  <= snoop_set;
         evict_ways_q <= snoop_evict_ways;
       end
       parity_error_q <= i2_parity_error || snoop_parity_error;
       snoop_hit_q <= snoop_hit;
       if (i2_parity_error) begin
         errinfo_q.valid <= 1'b1;
-        errinfo_q.data  <= !(|tag_error_ways);
-        errinfo_q.way   <= |tag_error_ways ? lowest_way(tag_error_ways) : i2_way_q;
-        errinfo_q.line  <= i2_line;
+        errinfo_q.data  <= !(|act_tag_error_ways);
+        errinfo_q.way   <= |act_tag_error_ways ? lowest_way(act_tag_error_ways) : act_way;
+        errinfo_q.line  <= i2_line[act_lane];
       end else if (snoop_parity_error) begin
         errinfo_q.valid <= 1'b1;
         errinfo_q.data  <= 1'b0;
@@ -409,7 +479,7 @@ module tk_icache
       .lookup_set_i    (i2_set),
       .lookup_valid_o  (lookup_valid),
       .lookup_lru_way_o(lookup_lru_way),
-      .snoop_set_i     (snoop_line[IC_SET_W-1:0]),
+      .snoop_set_i     (snoop_set),
       .snoop_valid_o   (snoop_valid),
       .clear_valid_i   (evict_valid_q),
       .clear_set_i     (evict_set_q),
@@ -422,42 +492,46 @@ module tk_icache
       .touch_set_i     (i2_set),
       .touch_way_i     (i2_way_q),
       .train_i         (do_replay),
-      .train_set_i     (i2_set),
-      .train_way_i     (lowest_way(other_ways))
+      .train_set_i     (act_set),
+      .train_way_i     (act_replay_way)
   );
 
   // MISS UNIT
   tk_icache_miss u_miss (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush_i),
-      .start_i        (miss_start),
-      .start_fetch_i  (i2_fetch_q),
-      .start_victim_i (miss_start_victim),
-      .busy_o         (miss_busy),
-      .stall_o        (miss_stall),
-      .line_o         (miss_line),
-      .victim_o       (miss_victim),
-      .snoop_probe_i  (snoop_grant),
-      .snoop_line_i   (snoop_line),
-      .snoop_poison_o (miss_snoop_poison),
-      .fence_poison_i (fence_flash),
-      .l2_req_valid_o (l2_req_valid_o),
-      .l2_req_ready_i (l2_req_ready_i),
-      .l2_req_line_o  (l2_req_line_o),
-      .l2_fill_valid_i(l2_fill_valid_i),
-      .l2_fill_data_i (l2_fill_data_i),
-      .l2_fill_error_i(l2_fill_error_i),
-      .write_valid_o  (fill_write),
-      .write_tag_o    (fill_write_tag),
-      .write_row_o    (fill_write_row),
-      .write_data_o   (fill_write_data),
-      .write_grant_i  (fill_grant),
-      .forward_valid_o(forward_valid),
-      .forward_fetch_o(forward_fetch),
-      .forward_data_o (forward_data),
-      .forward_error_o(forward_error)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (flush_i),
+      .start_i             (miss_start),
+      .start_fetch_i       (act_fetch),
+      .start_second_i      (miss_start_second),
+      .start_second_fetch_i(i2_fetch_q[1]),
+      .start_victim_i      (miss_start_victim),
+      .busy_o              (miss_busy),
+      .stall_o             (miss_stall),
+      .line_o              (miss_line),
+      .victim_o            (miss_victim),
+      .snoop_probe_i       (snoop_grant),
+      .snoop_line_i        (snoop_line),
+      .snoop_poison_o      (miss_snoop_poison),
+      .fence_poison_i      (fence_flash),
+      .l2_req_valid_o      (l2_req_valid_o),
+      .l2_req_ready_i      (l2_req_ready_i),
+      .l2_req_line_o       (l2_req_line_o),
+      .l2_fill_valid_i     (l2_fill_valid_i),
+      .l2_fill_data_i      (l2_fill_data_i),
+      .l2_fill_error_i     (l2_fill_error_i),
+      .write_valid_o       (fill_write),
+      .write_tag_o         (fill_write_tag),
+      .write_row_o         (fill_write_row),
+      .write_data_o        (fill_write_data),
+      .write_grant_i       (fill_grant),
+      .forward_valid_o     (forward_valid),
+      .forward_fetch_o     (forward_fetch),
+      .forward_data_o      (forward_data),
+      .forward_error_o     (forward_error)
   );
+
+  assign forward_fault = forward_valid[0] && forward_error;
 
   // SNOOP UNIT
   // After a snoop's ack no micro-op built from the old bytes can be delivered.
@@ -465,7 +539,8 @@ module tk_icache
   // and lookups already mask the clear in that cycle. A fill of the line open
   // at the tag read is poisoned, so it is neither installed nor forwarded.
   // Every block that read the line earlier is still retained by the FTQ,
-  // whose check resyncs it before the ack goes out.
+  // whose check resyncs it before the ack goes out. The snoop reads the tag
+  // bank of its own set only.
   tk_icache_snoop u_snoop (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -481,8 +556,8 @@ module tk_icache
       .line_o              (snoop_line),
       .poison_i            (miss_snoop_poison),
       .miss_victim_i       (miss_victim),
-      .tag_i               (snoop_tag_rdata),
-      .tag_parity_ok_i     (snoop_tag_parity_ok),
+      .tag_i               (tag_rdata[snoop_set[0]]),
+      .tag_parity_ok_i     (tag_parity_ok[snoop_set[0]]),
       .valid_i             (snoop_valid),
       .evict_valid_o       (snoop_evict_valid),
       .evict_ways_o        (snoop_evict_ways),
@@ -494,54 +569,68 @@ module tk_icache
       .snoop_check_hit_i   (snoop_check_hit_i)
   );
 
-  // REPLAY AND HELD BLOCKS
-  // A replay or miss at I2 pushes the block at I1 into the held register, so
-  // blocks still leave in order. Neither register takes new fetches while full.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      replay_valid_q <= 1'b0;
-      replay_wait_q  <= 1'b0;
-      held_valid_q   <= 1'b0;
-    end else if (flush_i) begin
-      replay_valid_q <= 1'b0;
-      replay_wait_q  <= 1'b0;
-      held_valid_q   <= 1'b0;
-    end else begin
-      if (do_replay || miss_wait) begin
-        replay_valid_q <= 1'b1;
-        replay_wait_q  <= miss_wait;
-      end else if (i1_go && replay_ready) begin
-        replay_valid_q <= 1'b0;
-        replay_wait_q  <= 1'b0;
-      end
+  // REDO QUEUE
+  // A replay or miss at I2 pushes the acting block, and the blocks behind it
+  // at I2 and I1, ahead of the queued ones, so blocks still leave in order.
+  // The acting block keeps its replay way or its wait for the miss unit.
+  logic [PUSH-1:0] push_valid;
+  fetch_t [PUSH-1:0] push_fetch;
+  logic [PUSH-1:0] push_wait;
+  logic [PUSH-1:0] push_way_valid;
+  logic [PUSH-1:0][IC_WAY_W-1:0] push_way;
 
-      if (forward_valid && forward_error) begin
-        held_valid_q <= 1'b0;
-      end else if (i2_redo && i1_go) begin
-        held_valid_q <= 1'b1;
-      end else if (i1_go && held_ready) begin
-        held_valid_q <= 1'b0;
-      end
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      push_fetch[lane] = i2_fetch_q[lane];
+      push_wait[lane] = i2_wait_q[lane];
+      push_way_valid[lane] = i2_way_valid_q[lane];
+      push_way[lane] = i2_way_q[lane];
+      push_fetch[LANES+lane] = i1_fetch[lane];
+      push_wait[LANES+lane] = i1_wait[lane];
+      push_way_valid[LANES+lane] = i1_way_valid[lane];
+      push_way[LANES+lane] = i1_way[lane];
     end
+    push_valid = '0;
+    if (i2_redo) begin
+      if (act_lane) begin
+        push_valid[1] = !miss_start;
+      end else begin
+        push_valid[0] = !miss_start;
+        push_valid[1] = i2_valid_q[1] && !miss_start_second;
+      end
+      push_valid[LANES+:LANES] = i1_valid;
+    end
+    push_wait[{1'b0, act_lane}] = miss_wait;
+    push_way_valid[{1'b0, act_lane}] = do_replay;
+    push_way[{1'b0, act_lane}] = act_replay_way;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (do_replay || miss_wait) begin
-      replay_fetch_q <= i2_fetch_q;
-      replay_way_q   <= lowest_way(other_ways);
-    end
-    if (i2_redo && i1_go) begin
-      held_fetch_q <= i1_fetch;
-    end
-  end
+  tk_icache_redo u_redo (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .clear_i         (forward_fault),
+      .head_valid_o    (redo_valid),
+      .head_fetch_o    (redo_fetch),
+      .head_wait_o     (redo_wait),
+      .head_way_valid_o(redo_way_valid),
+      .head_way_o      (redo_way),
+      .pop_i           (redo_go),
+      .push_valid_i    (push_valid),
+      .push_fetch_i    (push_fetch),
+      .push_wait_i     (push_wait),
+      .push_way_valid_i(push_way_valid),
+      .push_way_i      (push_way),
+      .count_o         (redo_count)
+  );
 
   // I2 REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      i2_valid_q <= 1'b0;
+      i2_valid_q <= '0;
       i2_pass_q  <= 1'b0;
     end else begin
-      i2_valid_q <= i1_go && !flush_i && !i2_redo;
+      i2_valid_q <= (flush_i || i2_redo) ? '0 : i1_valid;
       i2_pass_q  <= i1_pass;
     end
   end
@@ -549,72 +638,52 @@ module tk_icache
   always_ff @(posedge clk_i) begin
     if (i1_go) begin
       i2_fetch_q <= i1_fetch;
-      i2_way_q   <= i1_way;
+      i2_way_q <= i1_way;
+      i2_wait_q <= i1_wait;
+      i2_way_valid_q <= i1_way_valid;
     end
   end
 
   // WINDOW OUTPUT
-  logic window_valid_q;
-  window_t window_q;
-  window_t window_d;
-  logic last_valid_q;  // a window since the last flush
-  pa_line_t last_line_q;
-  ic_ptr_t last_ptr_q;
-  pa_line_t window_line_d;
+  logic [LANES-1:0][WINDOW_BITS-1:0] i2_data;
+  ic_ptr_t [LANES-1:0] i2_ptr;
+  ic_ptr_t forward_ptr;
 
-  always_comb begin
-    window_d = window_q;
-    if (forward_valid) begin
-      window_d.fetch = forward_fetch;
-      window_d.data = forward_data;
-      window_d.fault = forward_error ? FAULT_ACCESS : FAULT_NONE;
-      window_d.ptr.set = miss_set;
-      window_d.ptr.way = miss_victim;
-    end else if (deliver_pass) begin
-      window_d.fetch = i2_fetch_q;
-      window_d.data  = '0;
-      window_d.fault = i2_fetch_q.fault;
-      window_d.ptr   = '0;
-    end else begin
-      window_d.fetch = i2_fetch_q;
-      window_d.data = data_rdata;
-      window_d.fault = FAULT_NONE;
-      window_d.ptr.set = i2_set;
-      window_d.ptr.way = i2_way_q;
-    end
-    window_line_d = window_d.fetch.pa_window[PA_WINDOW_W-1:SET_LSB];
-    window_d.prev_valid = last_valid_q && window_d.fault == FAULT_NONE &&
-        last_line_q != window_line_d;
-    window_d.prev_ptr = window_d.prev_valid ? last_ptr_q : '0;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_i2_window
+    assign i2_data[lane] = data_rdata[i2_fetch_q[lane].pa_window[0]];
+    assign i2_ptr[lane].set = i2_set[lane];
+    assign i2_ptr[lane].way = i2_way_q[lane];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_valid_q <= 1'b0;
-      last_valid_q   <= 1'b0;
-    end else begin
-      window_valid_q <= forward_valid || deliver_hit || deliver_pass;
-      if (flush_i) begin
-        last_valid_q <= 1'b0;
-      end else if (forward_valid || deliver_hit || deliver_pass) begin
-        last_valid_q <= window_d.fault == FAULT_NONE;
-      end
-    end
-  end
+  assign forward_ptr.set = miss_set;
+  assign forward_ptr.way = miss_victim;
 
-  always_ff @(posedge clk_i) begin
-    if (forward_valid || deliver_hit || deliver_pass) begin
-      window_q <= window_d;
-      last_line_q <= window_line_d;
-      last_ptr_q <= window_d.ptr;
-    end
-  end
-
-  assign window_valid_o = window_valid_q;
-  assign window_o = window_q;
+  tk_icache_window u_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .forward_valid_i(forward_valid),
+      .forward_fetch_i(forward_fetch),
+      .forward_data_i (forward_data),
+      .forward_error_i(forward_error),
+      .forward_ptr_i  (forward_ptr),
+      .pass_i         (deliver_pass),
+      .hit_i          (deliver_hit),
+      .fetch_i        (i2_fetch_q),
+      .data_i         (i2_data),
+      .ptr_i          (i2_ptr),
+      .window_valid_o (window_valid_o),
+      .window_o       (window_o)
+  );
 
   // CREDITS AND FAULT DROP
   // A flush refills the credits because the aligner empties at the same edge.
+  logic [CREDIT_W-1:0] credits_taken;
+  logic [CREDIT_W-1:0] credits_returned;
+
+  assign credits_taken = CREDIT_W'(new_go[0]) + CREDIT_W'(new_go[1]);
+  assign credits_returned = CREDIT_W'(window_credit_i[0]) + CREDIT_W'(window_credit_i[1]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credits_q <= CREDIT_W'(FETCH_BUF_DEPTH);
@@ -623,62 +692,41 @@ module tk_icache
       credits_q <= CREDIT_W'(FETCH_BUF_DEPTH);
       drop_q <= 1'b0;
     end else begin
-      credits_q <= credits_q - CREDIT_W'(new_go) + CREDIT_W'(window_credit_i);
-      if ((new_go && fetch_i.fault != FAULT_NONE) || (forward_valid && forward_error)) begin
+      credits_q <= credits_q - credits_taken + credits_returned;
+      if ((new_go[0] && fetch_i[0].fault != FAULT_NONE) || forward_fault) begin
         drop_q <= 1'b1;
       end
     end
   end
 
   // FENCE.I
-  // The flash clear sends no eviction notice, because a notice names one set.
-  // The micro-op cache clears itself on the same fence.i.
-  typedef enum logic [1:0] {
-    FENCE_IDLE,
-    FENCE_FLASH,   // valid bits clear, the open miss is poisoned
-    FENCE_RESYNC,  // resync requested
-    FENCE_DONE
-  } fence_state_e;
+  tk_icache_fence u_fence (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .fencei_valid_i(fencei_valid_i),
+      .fencei_ready_o(fencei_ready_o),
+      .fencei_done_o (fencei_done_o),
+      .resync_req_o  (fencei_resync_req_o),
+      .resync_valid_i(resync_valid_i),
+      .flash_o       (fence_flash)
+  );
 
-  fence_state_e fence_q;
-  fence_state_e fence_d;
-
-  always_comb begin
-    fence_d = fence_q;
-    case (fence_q)
-      FENCE_IDLE: begin
-        if (fencei_valid_i && fencei_ready_o) begin
-          fence_d = FENCE_FLASH;
-        end
-      end
-      FENCE_FLASH, FENCE_RESYNC: begin
-        fence_d = resync_valid_i ? FENCE_DONE : FENCE_RESYNC;
-      end
-      FENCE_DONE: fence_d = FENCE_IDLE;
-      default: fence_d = FENCE_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fence_q <= FENCE_IDLE;
-    end else begin
-      fence_q <= fence_d;
-    end
-  end
-
-  assign fencei_ready_o = rst_ni && fence_q == FENCE_IDLE;
-  assign fence_flash = fence_q == FENCE_FLASH;
   assign fencei_flash_o = fence_flash;
-  assign fencei_resync_req_o = fence_q == FENCE_FLASH || fence_q == FENCE_RESYNC;
-  assign fencei_done_o = fence_q == FENCE_DONE;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [IC_SETS-1:0][IC_WAYS-1:0][1:0] rows_written_q;
   logic fetch_stalled;
+  logic pair_in_i1;
+  logic pair_fits;
+  logic [CREDIT_W:0] blocks_held;
 
-  assign fetch_stalled = fetch_valid_i && !fetch_ready_o && !flush_i;
+  assign fetch_stalled = fetch_valid_i[0] && !fetch_take_o[0] && !flush_i;
+  assign pair_in_i1 = i1_valid[1];
+  assign pair_fits = i1_line[0] == i1_line[1] ||
+      (i1_set[0][0] != i1_set[1][0] && i1_bank[0] != i1_bank[1]);
+  assign blocks_held = (CREDIT_W + 1)'(redo_count) + (CREDIT_W + 1)'(i2_valid_q[0]) +
+      (CREDIT_W + 1)'(i2_valid_q[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -692,7 +740,7 @@ module tk_icache
         end
       end
       if (miss_start) begin
-        rows_written_q[i2_set][miss_start_victim] <= '0;
+        rows_written_q[act_set][miss_start_victim] <= '0;
       end
       if (fill_grant) begin
         rows_written_q[miss_set][miss_victim][fill_write_row] <= 1'b1;
@@ -703,26 +751,36 @@ module tk_icache
   `TK_ASSERT(valid_after_rows,
              install |-> rows_written_q[miss_set][miss_victim][0] && fill_write_row)
   `TK_ASSERT(credits_in_range, credits_q <= CREDIT_W'(FETCH_BUF_DEPTH))
-  `TK_ASSERT(credit_taken_when_held, new_go |-> credits_q != '0)
-  `TK_ASSERT(credit_return_room,
-             (window_credit_i && !flush_i && !new_go) |-> credits_q < CREDIT_W'(FETCH_BUF_DEPTH))
+  `TK_ASSERT(credit_taken_when_held, credits_taken <= credits_q)
+  `TK_ASSERT(
+      credit_return_room,
+      !flush_i |-> credits_q - credits_taken + credits_returned <= CREDIT_W'(FETCH_BUF_DEPTH))
+  `TK_ASSERT(blocks_within_credits,
+             blocks_held <= (CREDIT_W + 1)'(FETCH_BUF_DEPTH) - (CREDIT_W + 1)'(credits_q))
   `TK_ASSERT(one_notice_source, !(|i2_evict_ways && snoop_evict_valid))
-  `TK_ASSERT(one_window_source, !(forward_valid && (deliver_hit || deliver_pass)))
-  `TK_ASSERT(replay_not_redone, !(i1_go && replay_ready && i2_redo))
-  `TK_ASSERT(one_good_way, $onehot0(good_ways) || !i2_lookup)
+  `TK_ASSERT(replay_not_redone, !(redo_go && (redo_wait || redo_way_valid) && i2_redo))
   `TK_ASSERT(slot_shared_safely, !(i1_go && (fill_grant || snoop_grant)))
-  `TK_ASSERT(first_fetch_no_fill, wake_first_i && fetch_valid_i |-> !fill_write)
+  `TK_ASSERT(first_fetch_no_fill, wake_first_i && fetch_valid_i[0] |-> !fill_write)
   `TK_ASSERT(fill_needs_miss, fill_write |-> miss_busy)
   `TK_ASSERT(miss_request_when_busy, l2_req_valid_o |-> miss_busy)
-  `TK_ASSERT(fetch_held, fetch_stalled |=> (fetch_valid_i || flush_i))
-  `TK_ASSERT(fetch_stable, fetch_stalled |=> ($stable(fetch_i) || flush_i))
-  `TK_ASSERT_HOLD(fencei_held, fencei_valid_i, fencei_ready_o)
-  `TK_ASSERT_HOLD(resync_request_held, fencei_resync_req_o, resync_valid_i)
-  `TK_ASSERT_KNOWN(window_valid_known, window_valid_o)
-  `TK_ASSERT_KNOWN(window_known, window_valid_o ? window_o : '0)
+  `TK_ASSERT(fetch_held, fetch_stalled |=> (fetch_valid_i[0] || flush_i))
+  `TK_ASSERT(fetch_stable, fetch_stalled |=> ($stable(fetch_i[0]) || flush_i))
+  `TK_ASSERT(take_contiguous, fetch_take_o[1] |-> fetch_take_o[0])
+  `TK_ASSERT(take_offered, (fetch_take_o & ~fetch_valid_i) == '0)
+  `TK_ASSERT(
+      second_only_as_pair,
+      fetch_valid_i[1] |-> fetch_valid_i[0] && fetch_i[0].pair_next && fetch_i[1].seq == fetch_i[0].seq + 1'b1 && fetch_i[0].fault == FAULT_NONE && fetch_i[1].fault == FAULT_NONE)
+  `TK_ASSERT(pair_reads_apart, pair_in_i1 |-> pair_fits)
+  `TK_ASSERT(pair_from_new_blocks, pair_in_i1 |-> !redo_go && !i1_pass)
+  `TK_ASSERT(younger_behind_older, i2_valid_q[1] |-> i2_valid_q[0])
   `TK_ASSERT_KNOWN(evict_known, evict_valid_o ? {evict_set_o, evict_ways_o} : '0)
-  `TK_ASSERT_KNOWN(ready_known, {fetch_ready_o, l2_snoop_ready_o, fencei_ready_o})
+  `TK_ASSERT_KNOWN(ready_known, {fetch_take_o, l2_snoop_ready_o, fencei_ready_o})
   `TK_COVER(first_fetch_beats_snoop, snoop_yield && i1_go)
+  `TK_COVER(pair_taken, fetch_take_o[1])
+  `TK_COVER(pair_one_window, pair_in_i1 && i1_fetch[0].pa_window == i1_fetch[1].pa_window)
+  `TK_COVER(pair_two_lines, pair_in_i1 && i1_line[0] != i1_line[1])
+  `TK_COVER(pair_older_delivered_alone, deliver_hit[0] && i2_valid_q[1] && !deliver_hit[1])
+  `TK_COVER(pair_fill_forwards_both, forward_valid[1])
 `endif
 
 endmodule

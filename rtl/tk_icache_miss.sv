@@ -12,13 +12,15 @@ module tk_icache_miss
     input logic flush_i,
 
     // MISS START AT I2
-    input  logic                    start_i,
-    input  fetch_t                  start_fetch_i,
-    input  logic     [IC_WAY_W-1:0] start_victim_i,
-    output logic                    busy_o,
-    output logic                    stall_o,         // the fetch stream waits on this miss
-    output pa_line_t                line_o,
-    output logic     [IC_WAY_W-1:0] victim_o,
+    input logic start_i,
+    input fetch_t start_fetch_i,
+    input logic start_second_i,  // the younger block of a pair in the same line
+    input fetch_t start_second_fetch_i,
+    input logic [IC_WAY_W-1:0] start_victim_i,
+    output logic busy_o,
+    output logic stall_o,  // the fetch stream waits on this miss
+    output pa_line_t line_o,
+    output logic [IC_WAY_W-1:0] victim_o,
 
     // POISON
     input  logic     snoop_probe_i,   // snoop tag read this cycle
@@ -41,11 +43,11 @@ module tk_icache_miss
     output logic [WINDOW_BITS-1:0] write_data_o,
     input  logic                   write_grant_i,
 
-    // FORWARD TO THE WAITING FETCH
-    output logic                     forward_valid_o,
-    output fetch_t                   forward_fetch_o,
-    output logic   [WINDOW_BITS-1:0] forward_data_o,
-    output logic                     forward_error_o
+    // FORWARD TO THE WAITING BLOCKS
+    output logic   [FETCH_WIDTH-1:0]                  forward_valid_o,
+    output fetch_t [FETCH_WIDTH-1:0]                  forward_fetch_o,
+    output logic   [FETCH_WIDTH-1:0][WINDOW_BITS-1:0] forward_data_o,
+    output logic                                      forward_error_o   // the older block faults
 );
 
   localparam int unsigned BEATS = 2;
@@ -60,6 +62,8 @@ module tk_icache_miss
   logic [BEATS-1:0] beat_q;
   logic [BEATS-1:0] written_q;
   fetch_t fetch_q;
+  logic second_q;
+  fetch_t second_fetch_q;
   logic [IC_WAY_W-1:0] victim_q;
   logic [BEATS-1:0][WINDOW_BITS-1:0] buffer_q;
 
@@ -106,11 +110,16 @@ module tk_icache_miss
   assign finish = install || (drained && (error_q || poison_q) && !reissue);
 
   // FORWARD
-  // The window goes out with the last beat, once both error flags are known.
-  assign forward_valid_o = last_beat && waiting_q && !poison_q && !flush_i;
-  assign forward_fetch_o = fetch_q;
-  assign forward_data_o = fetch_q.pa_window[0] ? l2_fill_data_i : buffer_q[0];
+  // The windows go out with the last beat, once both error flags are known.
+  // After an error only the older block gets its fault window, because
+  // nothing behind it is delivered.
   assign forward_error_o = error_q || l2_fill_error_i;
+  assign forward_valid_o[0] = last_beat && waiting_q && !poison_q && !flush_i;
+  assign forward_valid_o[1] = forward_valid_o[0] && second_q && !forward_error_o;
+  assign forward_fetch_o[0] = fetch_q;
+  assign forward_fetch_o[1] = second_fetch_q;
+  assign forward_data_o[0] = fetch_q.pa_window[0] ? l2_fill_data_i : buffer_q[0];
+  assign forward_data_o[1] = second_fetch_q.pa_window[0] ? l2_fill_data_i : buffer_q[0];
 
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -123,8 +132,10 @@ module tk_icache_miss
       error_q <= 1'b0;
       beat_q <= '0;
       written_q <= '0;
+      second_q <= 1'b0;
     end else begin
       if (start_i) begin
+        second_q <= start_second_i;
         busy_q <= 1'b1;
         stall_q <= 1'b1;
         waiting_q <= 1'b1;
@@ -151,7 +162,7 @@ module tk_icache_miss
           poison_q <= 1'b1;
         end
 
-        if (forward_valid_o) begin
+        if (forward_valid_o[0]) begin
           waiting_q <= 1'b0;
         end
 
@@ -180,8 +191,9 @@ module tk_icache_miss
   // REQUEST AND BUFFER
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      fetch_q  <= start_fetch_i;
+      fetch_q <= start_fetch_i;
       victim_q <= start_victim_i;
+      second_fetch_q <= start_second_fetch_i;
     end
     if (beat_valid) begin
       buffer_q[beat_index] <= l2_fill_data_i;
@@ -201,7 +213,11 @@ module tk_icache_miss
   `TK_ASSERT(request_stable, (l2_req_valid_o && !l2_req_ready_i) |=> $stable(l2_req_line_o))
   `TK_ASSERT(fill_for_open_request, l2_fill_valid_i |-> busy_q && !request_q && !drained)
   `TK_ASSERT(tag_after_rows, install |-> written_q[0] && !error_q && !poison_q && drained)
-  `TK_ASSERT(no_poisoned_forward, forward_valid_o |-> !poison_q)
+  `TK_ASSERT(no_poisoned_forward, forward_valid_o[0] |-> !poison_q)
+  `TK_ASSERT(second_with_first, start_second_i |-> start_i)
+  `TK_ASSERT(
+      second_same_line,
+      start_second_i |-> start_second_fetch_i.pa_window[PA_WINDOW_W-1:1] == start_line && start_second_fetch_i.seq == start_fetch_i.seq + 1'b1)
   `TK_ASSERT_KNOWN(request_known, l2_req_valid_o)
   `TK_ASSERT_KNOWN(request_line_known, l2_req_valid_o ? l2_req_line_o : '0)
 

@@ -11,15 +11,15 @@ module tk_icache_state
     /* verilator lint_on SYNCASYNCNET */
 
     // WAY PREDICTION AT I1
-    input  logic [IC_SET_W-1:0] predict_set_i,
-    output logic [IC_WAY_W-1:0] predict_way_o,
+    input  logic [FETCH_WIDTH-1:0][IC_SET_W-1:0] predict_set_i,
+    output logic [FETCH_WIDTH-1:0][IC_WAY_W-1:0] predict_way_o,
 
     // LOOKUP AT I2 AND SNOOP COMPARE
-    input  logic [IC_SET_W-1:0] lookup_set_i,
-    output logic [ IC_WAYS-1:0] lookup_valid_o,
-    output logic [IC_WAY_W-1:0] lookup_lru_way_o,
-    input  logic [IC_SET_W-1:0] snoop_set_i,
-    output logic [ IC_WAYS-1:0] snoop_valid_o,
+    input  logic [FETCH_WIDTH-1:0][IC_SET_W-1:0] lookup_set_i,
+    output logic [FETCH_WIDTH-1:0][ IC_WAYS-1:0] lookup_valid_o,
+    output logic [FETCH_WIDTH-1:0][IC_WAY_W-1:0] lookup_lru_way_o,
+    input  logic [   IC_SET_W-1:0]               snoop_set_i,
+    output logic [    IC_WAYS-1:0]               snoop_valid_o,
 
     // INVALIDATION
     input logic                clear_valid_i,
@@ -33,12 +33,13 @@ module tk_icache_state
     input logic [IC_WAY_W-1:0] install_way_i,
 
     // HIT AND REPLAY UPDATES
-    input logic                touch_i,
-    input logic [IC_SET_W-1:0] touch_set_i,
-    input logic [IC_WAY_W-1:0] touch_way_i,
-    input logic                train_i,
-    input logic [IC_SET_W-1:0] train_set_i,
-    input logic [IC_WAY_W-1:0] train_way_i
+    // Hits of both blocks are applied in block order.
+    input logic [FETCH_WIDTH-1:0]               touch_i,
+    input logic [FETCH_WIDTH-1:0][IC_SET_W-1:0] touch_set_i,
+    input logic [FETCH_WIDTH-1:0][IC_WAY_W-1:0] touch_way_i,
+    input logic                                 train_i,
+    input logic [   IC_SET_W-1:0]               train_set_i,
+    input logic [   IC_WAY_W-1:0]               train_way_i
 );
 
   localparam int unsigned PLRU_W = IC_WAYS - 1;
@@ -72,15 +73,19 @@ module tk_icache_state
   // READ PORTS
   // Clears being applied this cycle are hidden from both compares, so no
   // window or snoop hit can use a way in the cycle its notice goes out.
-  logic [IC_WAYS-1:0] lookup_clear;
   logic [IC_WAYS-1:0] snoop_clear;
 
-  assign lookup_clear = (clear_valid_i && clear_set_i == lookup_set_i) ? clear_ways_i : '0;
-  assign snoop_clear = (clear_valid_i && clear_set_i == snoop_set_i) ? clear_ways_i : '0;
-  assign lookup_valid_o = flash_clear_i ? '0 : valid_q[lookup_set_i] & ~lookup_clear;
+  for (genvar lane = 0; lane < FETCH_WIDTH; lane++) begin : g_lane
+    logic [IC_WAYS-1:0] lookup_clear;
+
+    assign lookup_clear = (clear_valid_i && clear_set_i == lookup_set_i[lane]) ? clear_ways_i : '0;
+    assign lookup_valid_o[lane] = flash_clear_i ? '0 : valid_q[lookup_set_i[lane]] & ~lookup_clear;
+    assign lookup_lru_way_o[lane] = plru_victim(plru_q[lookup_set_i[lane]]);
+    assign predict_way_o[lane] = predict_q[predict_set_i[lane]];
+  end
+
+  assign snoop_clear   = (clear_valid_i && clear_set_i == snoop_set_i) ? clear_ways_i : '0;
   assign snoop_valid_o = flash_clear_i ? '0 : valid_q[snoop_set_i] & ~snoop_clear;
-  assign lookup_lru_way_o = plru_victim(plru_q[lookup_set_i]);
-  assign predict_way_o = predict_q[predict_set_i];
 
   // UPDATES
   always_comb begin
@@ -98,8 +103,10 @@ module tk_icache_state
       valid_d = '0;
     end
 
-    if (touch_i) begin
-      plru_d[touch_set_i] = plru_touch(plru_d[touch_set_i], touch_way_i);
+    for (int lane = 0; lane < FETCH_WIDTH; lane++) begin
+      if (touch_i[lane]) begin
+        plru_d[touch_set_i[lane]] = plru_touch(plru_d[touch_set_i[lane]], touch_way_i[lane]);
+      end
     end
     if (install_i) begin
       plru_d[install_set_i] = plru_touch(plru_d[install_set_i], install_way_i);

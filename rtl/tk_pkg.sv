@@ -511,7 +511,7 @@ package tk_pkg;
     logic [2:0] uops_uoc;
     logic [2:0] uops_legacy;
     logic [6:0] insts;  // instructions carried by micro-ops taken this cycle
-    logic ic_data_read;
+    logic [1:0] ic_data_read;  // data bank reads, 0 to 2
     logic [1:0] uoc_lookups;
     logic [1:0] uoc_hits;
     logic uoc_build;
