@@ -122,6 +122,11 @@ module tk_ftq
     return low & high;
   endfunction
 
+  function automatic logic windows_pair(input pa_window_t older, input pa_window_t younger);
+    return older[PA_WINDOW_W-1:LINE_LSB] == younger[PA_WINDOW_W-1:LINE_LSB] ||
+        (older[LINE_LSB] != younger[LINE_LSB] && older[0] != younger[0]);
+  endfunction
+
   // PARAMETER CHECKS
   if (ENTRIES < 4 || ENTRIES > (1 << (SEQ_W - 1)) || (ENTRIES & (ENTRIES - 1)) != 0)
   begin : g_entries_check
@@ -216,6 +221,12 @@ module tk_ftq
   logic [SLOTS-1:0][BKPT_MASK_W-1:0] read_bkpt_mask;
   logic [SLOTS-1:0] read_legacy_only;
   va_window_t [BKPT_COUNT-1:0] bkpt_next_window;
+  index_t third_index;
+  pa_window_t third_pa_window;
+  logic third_pairable;
+  logic pair_read01;
+  logic pair_read12;
+  logic pair_kept_read0;
   logic [SLOTS-1:0] take;
   logic stop_q;  // a faulted block was presented
   logic stop_d;
@@ -542,6 +553,29 @@ module tk_ftq
   assign read_avail[1] = read_avail[0] && !read_faulted[0] && queued > seq_t'(1) &&
       translated_q[read_index[1]];
 
+  // PAIR FLAG
+  // A block's pair flag is set when it is loaded into a slot, from its own
+  // physical window and that of the next block, which is read one port
+  // further. Two blocks pair in I1 when they lie in one line, or their lines
+  // differ in set parity (PA bit 6) and their windows in data bank (PA bit
+  // 5). Slot 0 keeps its flag while it waits, and only slot 1 is refreshed.
+  assign third_index = present_q[INDEX_W-1:0] + index_t'(2);
+  assign third_pa_window = {
+    entry_xlate_q[third_index].ppn, block_q[third_index].window[VPN_LSB-1:0]
+  };
+  assign third_pairable = queued > seq_t'(2) && translated_q[third_index] &&
+      entry_xlate_q[third_index].fault == FAULT_NONE;
+  assign pair_read01 = read_avail[1] && !read_faulted[1] && windows_pair(
+      read_fetch[0].pa_window, read_fetch[1].pa_window
+  );
+  assign pair_read12 = read_avail[1] && !read_faulted[1] && third_pairable && windows_pair(
+      read_fetch[1].pa_window, third_pa_window
+  );
+  assign pair_kept_read0 = read_avail[0] && !read_faulted[0] && slot_q[1].fault == FAULT_NONE &&
+      windows_pair(
+      slot_q[1].pa_window, read_fetch[0].pa_window
+  );
+
   // PRESENTATION SLOTS
   // Both slots are shown to U1, slot 0 oldest. U1 takes slot 0 or both, and
   // the slots left are refilled in order from the read ports.
@@ -564,17 +598,22 @@ module tk_ftq
       outcome_valid[n] = slot_valid_q;
       outcome_read[n]  = '0;
       if (outcome_kept[n] == 2'b01 || outcome_kept[n] == 2'b10) begin
-        outcome_slot[n][0]  = outcome_kept[n][0] ? slot_q[0] : slot_q[1];
-        outcome_valid[n][0] = 1'b1;
-        outcome_slot[n][1]  = read_fetch[0];
-        outcome_valid[n][1] = read_avail[0];
-        outcome_read[n]     = {1'b0, read_avail[0]};
+        outcome_slot[n][0]           = outcome_kept[n][0] ? slot_q[0] : slot_q[1];
+        outcome_valid[n][0]          = 1'b1;
+        outcome_slot[n][1]           = read_fetch[0];
+        outcome_slot[n][1].pair_next = pair_read01;
+        outcome_valid[n][1]          = read_avail[0];
+        outcome_read[n]              = {1'b0, read_avail[0]};
       end else if (outcome_kept[n] == 2'b00) begin
-        outcome_slot[n][0]  = read_fetch[0];
-        outcome_valid[n][0] = read_avail[0];
-        outcome_slot[n][1]  = read_fetch[1];
-        outcome_valid[n][1] = read_avail[1];
-        outcome_read[n]     = read_avail;
+        outcome_slot[n][0]           = read_fetch[0];
+        outcome_slot[n][0].pair_next = pair_read01;
+        outcome_valid[n][0]          = read_avail[0];
+        outcome_slot[n][1]           = read_fetch[1];
+        outcome_slot[n][1].pair_next = pair_read12;
+        outcome_valid[n][1]          = read_avail[1];
+        outcome_read[n]              = read_avail;
+      end else begin
+        outcome_slot[n][1].pair_next = pair_kept_read0;
       end
     end
 
@@ -762,6 +801,12 @@ module tk_ftq
   `TK_ASSERT(TakeInOrder, take[0] |-> present_o[0].seq == issue_expect_q)
   `TK_ASSERT(TakeNoneAfterFault, take[0] |-> !fault_issued_q)
   `TK_ASSERT(SecondNotAfterFault, present_valid_o[1] |-> present_o[0].fault == FAULT_NONE)
+  `TK_ASSERT(
+      PairFlagMatchesNext,
+      present_valid_o == 2'b11 && present_o[0].pair_next |-> present_o[1].fault == FAULT_NONE && windows_pair(
+      present_o[0].pa_window, present_o[1].pa_window))
+  `TK_ASSERT(PairFlagNoFault,
+             present_valid_o[0] && present_o[0].pair_next |-> present_o[0].fault == FAULT_NONE)
   `TK_ASSERT_KNOWN(PresentValidKnown, present_valid_o)
 
   // ITLB
