@@ -126,6 +126,7 @@ DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_bound
 	uoc_filter_on:control uoc_filter_off:control uoc_filter_interval:control uoc_flush_build:control
 
 DIRECTED_TESTS += power_miss_bound:power power_long_streak:power power_fill_sleep:power power_watchdog:power power_gating_stream:power power_registers:power
+DIRECTED_TESTS += uoc_stale_carry:pairs
 directed_name = $(word 1,$(subst :, ,$(1)))
 directed_program = $(HARNESS_CASES)/$(word 2,$(subst :, ,$(1))).elf
 $(foreach test,$(DIRECTED_TESTS),$(eval $(call harness_run,test-$(call directed_name,$(test)),\
