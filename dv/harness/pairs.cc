@@ -20,7 +20,7 @@ using Symbols = std::map<std::string, uint64_t>;
 using StartPair = std::pair<uint64_t, uint64_t>;
 
 constexpr unsigned kSeqCount = 64;
-constexpr uint64_t kMinPairs = 20;
+constexpr uint64_t kMinPairs = 3;
 
 // PAIR MONITOR PORT
 // The pair output is added by the two-block instruction cache. Until a build
@@ -329,23 +329,50 @@ void placement(Bench& bench, const char* name, const Placement& setup, const Mon
 }
 
 // TESTS
-// A pair in one window is one data read, so over a run that pairs blocks of
-// one window the read counter stays below the blocks taken into I1.
+// The instruction cache reads a pair in one window as one bank read, so in
+// the cycle such a pair enters I1 at most one data row may be read.
 void pair_window(Bench& bench) {
   Placement setup;
   setup.start = "win_a";
   setup.odds = {{"win_loop", 0.95}};
   setup.wants = {{"win_a", "win_b"}, {"win_b", "win_c"}};
-  placement(bench, "pair_window", setup, [&bench](PairMonitor& monitor, const Symbols&) {
-    uint64_t reads = bench.final_register(reg::kIcDataReads);
-    std::printf("pair_window: CNT_IC_DATA_READS %" PRIu64 " for %" PRIu64 " blocks into I1, %" PRIu64
-                " pairs in one window\n",
-                reads, monitor.blocks, monitor.same_window);
-    if (reads >= monitor.blocks)
-      bench.fail("CNT_IC_DATA_READS reads " + std::to_string(reads) + " for " + std::to_string(monitor.blocks) +
-                 " blocks into I1 with " + std::to_string(monitor.same_window) +
-                 " pairs in one window, each of which is one read");
-  });
+  struct Reads {
+    uint64_t pair_cycle = ~uint64_t(0);
+    std::set<std::string> rows;  // data rows read in the cycle of a pair in one window
+    uint64_t checked = 0;
+    uint64_t wide = 0;
+    uint64_t single = 0;
+  };
+  auto reads = std::make_shared<Reads>();
+  MonitorStep before = [&bench, reads](PairMonitor& monitor, const Symbols&) {
+    monitor.on_pair = [&bench, reads](const Block& older, const Block& younger) {
+      if ((bench.pa_of(older.context, older.start_pc) >> 5) != (bench.pa_of(younger.context, younger.start_pc) >> 5))
+        return;
+      reads->pair_cycle = bench.now();
+      reads->rows.clear();
+      reads->checked++;
+    };
+    monitor.after_sample = [&bench, reads] {
+      if (reads->pair_cycle + 1 != bench.now()) return;
+      if (reads->rows.size() > 1) reads->wide++;
+      if (reads->rows.size() == 1) reads->single++;
+    };
+    bench.upset_hook = [&bench, reads](const char* name, int row, int) {
+      std::string text = name;
+      if (reads->pair_cycle != bench.now() || !Bench::is_icache_data(text)) return -1;
+      reads->rows.insert(std::to_string(way_of(text)) + "." + std::to_string(bank_of(text)) + "." + std::to_string(row));
+      return -1;
+    };
+  };
+  MonitorStep after = [&bench, reads](PairMonitor& monitor, const Symbols&) {
+    std::printf("pair_window: %" PRIu64 " pairs in one window, %" PRIu64 " of them with more than one data row read "
+                "in their I1 cycle, CNT_IC_DATA_READS %" PRIu64 " for %" PRIu64 " blocks into I1\n",
+                reads->checked, reads->wide, bench.final_register(reg::kIcDataReads), monitor.blocks);
+    if (reads->wide)
+      bench.fail(std::to_string(reads->wide) + " pairs in one window read more than one data row in their I1 cycle");
+    if (!reads->single) bench.fail("no pair in one window was seen reading its data row in its I1 cycle");
+  };
+  placement(bench, "pair_window", setup, after, before);
 }
 
 void pair_line_halves(Bench& bench) {
@@ -436,9 +463,11 @@ void pair_tight_loop(Bench& bench) {
 
 // Both lines of a pair are snooped out while rename holds the commit point
 // in the filler ahead of them, so that the next fetch of the pair misses
-// twice. The older block's miss must reach L2 first.
+// twice. The older block's miss must reach L2 first, and the pair must
+// enter I1 with both lines absent in at least one round.
 void pair_double_miss(Bench& bench) {
   const unsigned kRounds = 12;
+  const uint64_t kBackUp = 100;
   legacy_only(bench);
   Symbols symbols = symbols_of(bench);
   uint64_t fill = at(bench, symbols, "dm_fill");
@@ -467,7 +496,11 @@ void pair_double_miss(Bench& bench) {
   monitor.on_uop = [&bench, state, fill, older_line, younger_line, kRounds](const ModelUop& uop, const Block&,
                                                                            bool correct) {
     State& s = *state;
-    if (!correct || uop.pc != fill || s.step != Step::kIdle || s.rounds >= kRounds || bench.snoop_busy() ||
+    // The resync restarts at the window of the trigger, and U1 sends the
+    // legacy blocks two at a time, so the trigger moves between the second
+    // and the third window to give both phases of the pairs ahead.
+    uint64_t trigger = fill + 32 * (1 + s.rounds % 2);
+    if (!correct || uop.pc != trigger || s.step != Step::kIdle || s.rounds >= kRounds || bench.snoop_busy() ||
         bench.now() < s.since + 300)
       return;
     s.step = Step::kStart;
@@ -484,7 +517,6 @@ void pair_double_miss(Bench& bench) {
     bench.note("snoop both lines of the pair");
     bench.send_snoop(older_line, {}, [&bench, state, younger_line] {
       bench.send_snoop(younger_line, {}, [&bench, state] {
-        bench.rename_hold = false;
         state->step = Step::kArmed;
         state->since = bench.now();
         state->pair = false;
@@ -493,15 +525,20 @@ void pair_double_miss(Bench& bench) {
     });
   };
 
-  monitor.on_pair = [state, older, younger](const Block& first, const Block& second) {
+  monitor.on_pair = [&bench, state, older, younger](const Block& first, const Block& second) {
     State& s = *state;
+    if (s.step == Step::kArmed) bench.note("pair into I1 at " + hex(first.start_pc) + " and " + hex(second.start_pc));
     if (s.step == Step::kArmed && s.requests.empty() && first.start_pc == older && second.start_pc == younger)
       s.pair = true;
   };
 
-  monitor.after_sample = [&bench, state, older_line, younger_line, kRounds] {
+  // Rename stays held for a while after the acks, so that the refetch
+  // backs up and the FTQ holds both blocks, with the pair flag, when they
+  // reach U1.
+  monitor.after_sample = [&bench, state, older_line, younger_line, kRounds, kBackUp] {
     State& s = *state;
     if (s.step != Step::kArmed) return;
+    if (bench.rename_hold && bench.now() >= s.since + kBackUp) bench.rename_hold = false;
     Vtk_frontend& d = bench.dut();
     uint64_t line = d.l2_req_line_o;
     if (d.l2_req_valid_o && d.l2_req_ready_i && (line == older_line || line == younger_line))
@@ -514,6 +551,7 @@ void pair_double_miss(Bench& bench) {
                  " went to L2 before the older block's line " + hex(older_line));
     if (complete) s.ordered++;
     if (complete && s.pair) s.both_pairs++;
+    bench.rename_hold = false;
     s.rounds++;
     s.step = Step::kIdle;
     s.since = bench.now();

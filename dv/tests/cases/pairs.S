@@ -185,12 +185,13 @@ rot_outer:
 	W jal	x0, rot_entry
 
 # A PAIR OF TWO MISSES
-# Nine windows of compressed code run ahead of dm_a and dm_b, which sit on
-# both sides of a line boundary, so that both lines can be dropped before
-# the fetch comes back to them.
-	.org	0xc00
+# Fifteen windows of compressed code run ahead of dm_a and dm_b, which sit
+# on both sides of a line boundary, more than the queues between the FTQ
+# and rename hold. So both lines can be dropped before the fetch comes back
+# to them, and the two blocks wait in the FTQ while rename is held.
+	.org	0xb40
 dm_fill:
-	.rept	144
+	.rept	240
 	c.addi	a1, 1
 	.endr
 dm_a:
