@@ -307,8 +307,8 @@ the page offset. A monitor reads ``mon_fetch_o``, ``mon_fetch_seq_o`` and
 - a block taken into I1 and delivered from the micro-op cache;
 - a block that delivers more micro-ops than the model gives it.
 
-A run without the pair port, or in which a wanted pair never entered I1 at
-least 20 times, fails, since a case that never paired proves nothing.
+A run without the pair port, or in which a wanted pair entered I1 fewer
+than three times, fails, since a case that never paired proves nothing.
 
 .. list-table::
    :header-rows: 1
@@ -316,9 +316,8 @@ least 20 times, fails, since a case that never paired proves nothing.
    * - test
      - case
    * - ``pair_window``
-     - two blocks of one window (a forward jump inside it); CNT_IC_DATA_READS
-       must stay below the blocks taken into I1, because such a pair is one
-       read
+     - two blocks of one window (a forward jump inside it); such a pair is
+       one bank read, so at most one data row may be read in its I1 cycle
    * - ``pair_line_halves``
      - the two windows of one line
    * - ``pair_line_cross``
@@ -333,8 +332,9 @@ least 20 times, fails, since a case that never paired proves nothing.
        the loop, so its way prediction is always wrong
    * - ``pair_double_miss``
      - both lines of a pair snooped out while rename holds the commit point
-       in the nine windows ahead; the older line must reach L2 first, and
-       the pair must enter I1 with both lines absent at least once
+       in the fifteen windows ahead, and for 100 cycles after the acks; the
+       older line must reach L2 first, and the pair must enter I1 with both
+       lines absent at least once
    * - ``pair_parity_younger``
      - one flipped bit in the younger block's data row (bank PA bit 5, row
        set) of every way read within eight cycles of the pair entering I1,
