@@ -8,7 +8,10 @@ later found cases S1 to S5. Rows R13 to R16 come from the review of the
 change to two blocks per cycle on the legacy path. Rows C1 to C4 come from a
 review of the changes made while the micro-op cache was built (the dangling
 halfword held in the tag flops, the taken flag, data banks without parity). Rows whose unit is not
-built yet say so, and their tests are in the test plan for that unit.
+built yet say so, and their tests are in the test plan for that unit. Rows C5
+to C9 come from breaking down, on the crc32, collatz, strings, sort and memcpy
+kernels, where the micro-ops that the legacy path delivers with the micro-op
+cache on come from. Rows whose fix is not built say so.
 
 .. list-table::
    :header-rows: 1
@@ -210,3 +213,85 @@ built yet say so, and their tests are in the test plan for that unit.
      - The hit rule states the exception; the RTL follows the specification.
      - ``make test-uop-cache`` test ``taken_flag_key`` and ``make test`` case
        ``uoc_empty_block``
+   * - C5
+     - A loop body of two lines and the loop's exit block share one window.
+       The exit block is fetched once per pass, passes the filter and is
+       built. Three ways per window hold only one two-line entry, so the
+       build evicts the loop body, which is built again on the next pass.
+       Wrong-path blocks after planted mispredictions do the same. On the
+       kernels 19% to 33% of all micro-ops were misses on entries evicted
+       this way, and almost no entry was evicted by another window.
+     - target miss (85%, 80%)
+     - A used mark per way, set when a hit on the entry is taken and cleared
+       for a new entry. Allocation never takes a marked entry of the build's
+       own window, and prefers unmarked entries of other windows. A build
+       that cannot fit its window without a marked entry is dropped and
+       clears its set's marks, so an entry that stops hitting is a victim at
+       the next build of its window, while a window with more hot lines than
+       three ways keeps its residents instead of exchanging them. Dropping
+       the build from every full set instead failed ``make test-uop-cache``
+       test ``build_then_hit`` at 4 sets by 2 ways, which expects a build to
+       evict another window's entry. With the marks the share rose on every
+       kernel (crc32 49.0% to 60.9%, memcpy 63.8% to 82.5%, ``make test``
+       before the two-block legacy path). ``make test`` case
+       ``uoc_snoop_cached`` then delivered old bytes after a snoop at some
+       seeds. The cause was the FTQ's snoop compare, which skipped retained
+       blocks whose translation had not returned, and it passes at seeds 1 to
+       12 since that compare was mended.
+     - ``make test`` case ``uoc_snoop_cached`` at seeds 1 to 12, then the
+       share and data-read figures of every kernel
+   * - C6
+     - In legacy mode a fall-through block whose entry is valid is not
+       probed, goes to the legacy path and is built again, only to be
+       dropped as a duplicate in its write slot. The single build buffer is
+       busy meanwhile and passes over blocks that are not cached (the largest
+       cause of blocks never built on every kernel measured).
+     - target miss (85%)
+     - Not built. Tried: block 0's key compare at U1 also reports a valid
+       entry with the same key for either carry-in, and such a legacy block
+       is treated as not seen by the reuse filter. The specification makes
+       every legacy block whose filter bit was set a build candidate, and
+       ``make test-uop-cache`` test ``random_filter`` failed on a build that
+       its model expected, so the rule would change in the specification
+       first.
+     - none
+   * - C7
+     - In legacy mode only taken targets are probed. After one block of a
+       loop misses, the blocks behind it stay on the legacy path until the
+       back edge, although their entries are valid (6% to 12% of all
+       micro-ops on the kernels measured). Probing them as U1 does today is
+       unsafe because their carry-in depends on the legacy block before
+       them, which U1 has not decoded.
+     - target miss (85%)
+     - Not built. Proposed: probe such a block with carry-in clear, mark its
+       read request as assumed, and have the decoder's done report of the
+       block before it say whether that block left a dangling halfword. The
+       write order accepts the cached block's group only after that report,
+       so a wrong assumption is found before any of its micro-ops is
+       written. It then refuses the group and requests a resync, which
+       restarts at the straddler's PC. It changes the aligner's done report,
+       the write order and the resync sources.
+     - needs a test with a straddler at the end of a legacy window ahead of
+       a cached block, in stream and legacy mode
+   * - C8
+     - crc32's table loop is a one-line entry and a two-line entry in
+       consecutive windows. Its three lines per iteration sit two in one bank
+       and one in the other, so reads in block order pair only two of every
+       three lines and the loop streams at one iteration in two cycles
+       (5.0 micro-ops per cycle).
+     - target miss (5.5)
+     - Not built. Proposed: keep the last two lines read from each bank in
+       registers tagged by row and cleared by a build write to that row, so
+       a loop rereads its lines without a bank access. It breaks the
+       statement that reads meeting in one bank are serialized, which
+       ``make test-uop-cache`` test ``bank_same_serialize`` checks, so the
+       specification would change first.
+     - none yet
+   * - C9
+     - collatz's hot loop is two blocks of one and four micro-ops. The
+       predictor port and U1 take two blocks per cycle, so the loop streams
+       at one iteration and five micro-ops per cycle at best.
+     - target miss (5.5)
+     - None within the specification, whose predictor port carries two
+       blocks per cycle.
+     - ``make test`` run ``upc-collatz``

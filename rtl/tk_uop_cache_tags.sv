@@ -218,6 +218,8 @@ module tk_uop_cache_tags
   way_mask_t valid_d[SETS];
   way_mask_t pending_q[SETS];  // allocated by the build, waiting for its commit
   way_mask_t pending_d[SETS];
+  way_mask_t used_q[SETS];  // entry hit since its set last refused a build
+  way_mask_t used_d[SETS];
   way_index_t victim_start_q;
 
   // U1 LOOKUP
@@ -327,6 +329,7 @@ module tk_uop_cache_tags
   way_entry_t alloc_row[WAYS];
   way_mask_t alloc_valid_row;
   way_mask_t plan_valid_row;
+  way_mask_t used_row;
   way_mask_t pinned;
   way_mask_t own;  // valid ways of the build's window
   way_mask_t head;
@@ -361,7 +364,8 @@ module tk_uop_cache_tags
 
   // The plan sees this cycle's invalidations, so a way freed now is free in
   // the slot that follows.
-  assign plan_valid_row  = alloc_valid_row & ~invalidate[alloc_set];
+  assign plan_valid_row = alloc_valid_row & ~invalidate[alloc_set];
+  assign used_row = used_q[alloc_set];
 
   // Pinned ways of queued reads, and of reads entering this cycle
   always_comb begin
@@ -397,8 +401,12 @@ module tk_uop_cache_tags
   end
 
   // Window budget
-  // The window's own entries are evicted in way order until the new entry
-  // fits. A pinned entry stays, and then the build does not fit.
+  // The window's own entries that have not hit lately are evicted in way
+  // order until the new entry fits. A pinned or used entry stays, and then
+  // the build does not fit and is dropped. A block fetched rarely, such as a
+  // loop exit or a wrong-path block, would otherwise push the loop body of
+  // its window out every time it is built, because three ways hold only one
+  // two-line entry.
   always_comb begin
     own_count = count_ways(own);
     excess = '0;
@@ -407,7 +415,7 @@ module tk_uop_cache_tags
     end
     own_evict = '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
-      if (excess != '0 && own[w] && head[w] && !pinned[w]) begin
+      if (excess != '0 && own[w] && head[w] && !pinned[w] && !used_row[w]) begin
         own_evict = own_evict | alloc_entry_ways[w];
         if (excess > way_count_t'(alloc_row[w].layout.lines)) begin
           excess = excess - way_count_t'(alloc_row[w].layout.lines);
@@ -420,9 +428,10 @@ module tk_uop_cache_tags
   end
 
   // Way choice
-  // Line k prefers bank set[0] ^ k[0]. Free ways come first, then entries of
-  // other windows from a rotating start, then the window's own entries. A
-  // victim's other ways become free for the following lines.
+  // Line k prefers bank set[0] ^ k[0]. Free ways come first, then entries
+  // of other windows from a rotating start, unused ones before used ones,
+  // then the window's own unused entries. A victim's other ways become free
+  // for the following lines.
   always_comb begin
     victims = own_evict;
     available = ~pinned & (~plan_valid_row | own_evict);
@@ -443,12 +452,16 @@ module tk_uop_cache_tags
           line_pick[k] = lowest_way(candidates);
         end else begin
           candidates = plan_valid_row & ~pinned & ~victims & ~chosen & ~own;
-          if (|(candidates & bank_mask)) begin
+          if (|(candidates & ~used_row & bank_mask)) begin
+            line_pick[k] = rotated_way(candidates & ~used_row & bank_mask, victim_start_q);
+          end else if (|(candidates & ~used_row)) begin
+            line_pick[k] = rotated_way(candidates & ~used_row, victim_start_q);
+          end else if (|(candidates & bank_mask)) begin
             line_pick[k] = rotated_way(candidates & bank_mask, victim_start_q);
           end else if (|candidates) begin
             line_pick[k] = rotated_way(candidates, victim_start_q);
           end else begin
-            candidates   = plan_valid_row & ~pinned & ~victims & ~chosen;
+            candidates   = plan_valid_row & ~pinned & ~used_row & ~victims & ~chosen;
             line_pick[k] = rotated_way(candidates, victim_start_q);
           end
           for (int unsigned w = 0; w < WAYS; w++) begin
@@ -543,6 +556,43 @@ module tk_uop_cache_tags
         pending_d[s] = pending_d[s] | plan_chosen_q;
       end
       commit_ok_o = commit_ok_o | (commit_i && |(pending_q[s] & ~invalidate[s]));
+    end
+  end
+
+  // RECENT USE
+  // Every way of an entry is marked when a hit on it is taken. A new entry
+  // starts unmarked. A refused build clears its set's marks, so an entry
+  // that stops hitting is a victim at the next build of its window.
+  logic refuse;
+
+  assign refuse = alloc_valid_i && !alloc_duplicate_o && !plan_found_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < SETS; s++) begin
+      used_d[s] = used_q[s];
+      if (refuse && alloc_set == set_t'(s)) begin
+        used_d[s] = '0;
+      end
+      if (alloc_fire && alloc_set == set_t'(s)) begin
+        used_d[s] = used_d[s] & ~plan_chosen_q;
+      end
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (read_valid_i[b] && read_i[b].set == uc_set_t'(s)) begin
+          used_d[s] = used_d[s] | entry_ways(read_i[b].lines, read_i[b].way);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < SETS; s++) begin
+        used_q[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < SETS; s++) begin
+        used_q[s] <= used_d[s];
+      end
     end
   end
 
@@ -642,6 +692,8 @@ module tk_uop_cache_tags
   `TK_ASSERT(AllocNoPendingBuild, alloc_valid_i |-> !commit_i && !cancel_i)
   `TK_ASSERT(AllocWindowBudget, alloc_fire |-> window_fit_now)
   `TK_ASSERT(CommitAndCancelApart, !(commit_i && cancel_i))
+  `TK_ASSERT(AllocNoOwnVictimUsed, alloc_fire |-> (plan_victims_q & own & used_row) == '0)
+  `TK_ASSERT(AllocApartFromHits, alloc_valid_i |-> read_valid_i == '0)
 
   `TK_ASSERT_KNOWN(LookupHitKnown, lookup_hit_o)
   `TK_ASSERT_KNOWN(AllocResultKnown, alloc_valid_i ? {alloc_duplicate_o, alloc_ok_o} : 2'b00)
@@ -650,6 +702,7 @@ module tk_uop_cache_tags
   `TK_COVER(CoverOwnEviction, alloc_fire && (plan_victims_q & own) != '0)
   `TK_COVER(CoverVictim, alloc_fire && (plan_victims_q & ~own) != '0)
   `TK_COVER(CoverPinnedRefusal, alloc_valid_i && !alloc_duplicate_o && !plan_found_q)
+  `TK_COVER(CoverUsedRefusal, refuse && used_row != '0)
   `TK_COVER(CoverCommitCancelled, commit_i && !commit_ok_o)
 `endif
 
