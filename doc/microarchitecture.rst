@@ -35,11 +35,12 @@ Units
        valid bits, pseudo-LRU and way predictor in flops, redo queue, parity,
        miss and fill, snoop, fence.i
    * - ``tk_aligner``
-     - fetch buffer on credit, boundary prefix, straddler carry, fusion
-       pairing, groups of up to five slots
+     - fetch buffer on credit, two windows per cycle, boundary prefix,
+       straddler carry, fusion pairing, instruction queue, groups of up to
+       five slots across blocks
    * - ``tk_decoder``
      - expansion, RV64GC decode, pair merge, nop elimination, up to four
-       micro-ops per cycle
+       micro-ops and five block done reports per cycle
    * - ``tk_path_ctrl``
      - U1 path choice, carry handoff, legacy issue queue, write order,
        build write slot
@@ -228,6 +229,129 @@ block gets its fault window, and the queue is emptied.
 
 Windows leave one cycle after I2, or with the last beat, oldest in slot 0.
 Slot 1's previous-line pointer is taken from slot 0 of the same cycle.
+
+Aligner
+-------
+
+The aligner turns windows into decode groups in two stages. Stage P marks
+the instructions of up to two windows and writes them into the instruction
+queue, and stage X forms the next group from the head of that queue. The
+fetch buffer in front of P holds every window the cache holds a credit for
+(``FETCH_BUF_DEPTH``), so the cache never waits on a ready.
+
+.. code-block:: text
+
+   window[0..1] ─► fetch buffer ─► P: boundaries, carry select, ranks ─► instruction queue ─► X: group ─► slots
+                   (ring, bypass)     (window 0, window 1 x 2 carries)     (16 slot_t flops)
+
+Fetch buffer
+~~~~~~~~~~~~
+
+The buffer is a ring that takes up to two windows and gives up to two per
+cycle. When it holds fewer than two, arriving windows go straight to P in the
+same cycle. The bypass selects come from flops of their own (empty, one
+entry) rather than from a compare on the count, because they sit in front
+of the whole window. A window's credit returns in the cycle after P retires
+it, one bit per window. Two credits can come back in one cycle even when the
+cache sends one window per cycle, because two buffered windows can retire
+together.
+
+Stage P
+~~~~~~~
+
+P looks at the two oldest windows. Each block's instruction starts are found
+from its start halfword by a four-level prefix over the halfwords (every
+halfword maps "the halfword before me starts an instruction" to "I start
+one"), and a second prefix counts the marked positions to give each
+instruction its rank in the block. Every halfword is also expanded and
+checked against its successor as if it started an instruction, so the
+fusion check runs beside the prefix and only its final AND waits for it.
+
+The second window's boundaries are computed for both carry-in values, and
+the first window's result selects one:
+
+- A second window that follows the first carries a halfword only when the
+  first block is not taken and ends on the first halfword of a 32-bit
+  instruction. The straddler between the two windows of a pair is therefore
+  found in the pair's own cycle.
+- A second window with ``after_uoc`` takes the handed-over halfword, as the
+  first window does.
+- A taken block never dangles, so its target never sees a carry, even when
+  the target lies in the same window (a tight loop whose window ends on a
+  dangling first half after the loop).
+
+P writes a window whole or not at all. The free space it compares against
+includes the entries X takes in the same cycle. The second window is written
+only beside the first and only when both fit, and a window that does not fit
+becomes the first window of the next cycle, with its carry held in a flop. A
+window gives 1 to 16 entries, so a full window always fits the empty queue.
+
+After a fault entry is written, P drops every window without a write until
+the flush, and still returns their credits.
+
+Instruction queue
+~~~~~~~~~~~~~~~~~
+
+The queue holds ``INST_QUEUE_DEPTH`` ``slot_t`` entries in flops, with binary
+head and tail pointers and a count. Entry e takes the marked position whose
+rank is the entry's offset from the tail. Offsets at or past the first
+window's count take the second window's position whose rank is the offset
+less that count. The write is a compare per entry and position followed by
+an AND-OR, so there is no serial chain across the halfwords.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry kind
+     - written for
+   * - instruction
+     - a whole instruction of the block, or the straddler at position 0
+   * - fault
+     - a block with a translation fault or fill error, as its only entry
+   * - partial
+     - the instruction a taken block ends inside
+   * - empty
+     - a block that owns no instruction, as its only entry
+
+Every entry carries the block's sequence number and ``last`` on the block's
+final entry.
+
+Stage X
+~~~~~~~
+
+X reads five entries from the head and forms a group, which the slot register
+holds until the decoder takes it:
+
+- The first four entries are decode slots, whatever blocks they belong to.
+- The group stops before a block whose sequence number does not follow the
+  block before it. The block in between went to the micro-op cache, and the
+  write order must take it between the two.
+- The fifth entry is used only for the second half of a pair that starts in
+  the fourth.
+
+A group ends at most four blocks, because the fourth slot of a five-slot
+group starts a pair and never ends a block. With the decoder always ready,
+the unit testbench measures 4.0 instructions per cycle on straight-line
+32-bit code and on loops of 6 and 1 and of 2, 3 and 3 instruction blocks sent
+as pairs.
+
+The longest path is in P: the bypass select, the boundary prefix, the rank
+count, the space compare and the entry select. X's path is the head select,
+one sequence compare per slot and the group size.
+
+Decoder
+-------
+
+D1 expands and decodes the five slots, and D2 merges pairs, eliminates nops
+and packs up to four micro-ops. The running count of eliminated nops walks
+the group in slot order, clears at every block end and carries into the next
+group.
+
+The decoder reports every block that ends in the group on ``done_valid`` and
+``done_seq``, contiguous from report 0 and oldest first. Report k is the k-th
+slot with ``last`` set, so an empty block or a fault ends its block like any
+other slot. Four reports are the most a group can use, and ``DONE_WIDTH``
+gives five.
 
 Micro-op cache path
 -------------------

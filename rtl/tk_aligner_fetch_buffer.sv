@@ -1,84 +1,146 @@
-// Fetch buffer of the aligner: a shifting FIFO whose head bypasses to stage P when empty.
+// Fetch buffer of the aligner: a ring of windows whose two heads bypass to stage P when it runs low.
 module tk_aligner_fetch_buffer #(
     parameter type entry_t = logic,
     parameter int unsigned DEPTH = 4,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter int unsigned WIDTH = 2,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned TAKE_W = $clog2(WIDTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
 
     // ENQUEUE
-    input logic   push_i,
-    input entry_t push_entry_i,
+    input logic   [WIDTH-1:0] push_i,
+    input entry_t [WIDTH-1:0] push_entry_i,
 
-    // HEAD
-    output logic   head_valid_o,
-    output entry_t head_o,
-    input  logic   pop_i,
+    // HEADS
+    output logic   [WIDTH-1:0] head_valid_o,
+    output entry_t [WIDTH-1:0] head_o,
+    input  logic   [WIDTH-1:0] pop_i,
 
     output logic [COUNT_W-1:0] count_o
 );
 
   `include "tk_assert.svh"
 
+  localparam int unsigned INDEX_W = $clog2(DEPTH);
+
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [TAKE_W-1:0] take_t;
+
+  if (WIDTH != 2) begin : g_width_check
+    $error("the fetch buffer presents exactly two heads");
+  end
+
+  if (DEPTH != (1 << INDEX_W)) begin : g_depth_check
+    $error("the fetch buffer depth must be a power of two");
+  end
+
   entry_t [  DEPTH-1:0] entry_q;
+  index_t               read_q;
+  index_t               write_q;
   logic   [COUNT_W-1:0] count_q;
   logic   [COUNT_W-1:0] count_d;
-  logic                 empty_q;  // count_q is zero
-  logic                 empty;
-  logic                 shift;
-  logic                 store;
-  logic   [COUNT_W-1:0] store_index;
 
-  // HEAD AND BYPASS
-  // The empty flag is a flop of its own, because it selects the bypass for
-  // the whole window and a compare on the count would sit ahead of that.
-  assign empty = empty_q;
-  assign head_valid_o = !empty || push_i;
-  assign head_o = empty ? push_entry_i : entry_q[0];
+  // OCCUPANCY FLAGS
+  // The bypass selects sit in front of the whole window, so they come from
+  // flops of their own rather than from a compare on the count.
+  logic                 empty_q;  // count_q is 0
+  logic                 single_q;  // count_q is 1
 
-  // OCCUPANCY
-  // An entry popped through the bypass is never written.
-  assign shift = pop_i && !empty;
-  assign store = push_i && !(pop_i && empty);
-  assign store_index = count_q - COUNT_W'(shift);
+  // HEAD VIEW
+  // The heads are the stored windows in order, then the windows arriving in
+  // this cycle.
+  entry_t               stored_first;
+  entry_t               stored_second;
+  take_t                push_count;
+  take_t                pop_count;
+  take_t                pop_stored;
+  take_t                pop_arrived;
+
+  assign stored_first = entry_q[read_q];
+  assign stored_second = entry_q[read_q+index_t'(1)];
+  assign push_count = push_i[1] ? take_t'(2) : take_t'(push_i[0]);
+  assign pop_count = pop_i[1] ? take_t'(2) : take_t'(pop_i[0]);
 
   always_comb begin
-    count_d = count_q;
+    if (empty_q) begin
+      head_valid_o = push_i;
+      head_o = push_entry_i;
+    end else if (single_q) begin
+      head_valid_o = {push_i[0], 1'b1};
+      head_o = {push_entry_i[0], stored_first};
+    end else begin
+      head_valid_o = '1;
+      head_o = {stored_second, stored_first};
+    end
+  end
+
+  // Windows that arrive and leave in the same cycle are never stored.
+  always_comb begin
+    if (empty_q) begin
+      pop_stored = '0;
+    end else if (single_q) begin
+      pop_stored = take_t'(pop_i[0]);
+    end else begin
+      pop_stored = pop_count;
+    end
+    pop_arrived = pop_count - pop_stored;
+  end
+
+  // STORE
+  logic   [WIDTH-1:0] store;
+  entry_t [WIDTH-1:0] store_entry;
+  take_t              store_count;
+
+  always_comb begin
+    store_count = push_count - pop_arrived;
+    store = '0;
+    store_entry = push_entry_i;
+    if (pop_arrived == take_t'(1)) begin
+      store_entry[0] = push_entry_i[1];
+    end
+    for (int unsigned i = 0; i < WIDTH; i++) begin
+      store[i] = !flush_i && store_count > take_t'(i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < WIDTH; i++) begin
+      if (store[i]) begin
+        entry_q[write_q+index_t'(i)] <= store_entry[i];
+      end
+    end
+  end
+
+  // POINTERS
+  always_comb begin
+    count_d = count_q + COUNT_W'(store_count) - COUNT_W'(pop_stored);
     if (flush_i) begin
       count_d = '0;
-    end else begin
-      count_d = count_q + COUNT_W'(store) - COUNT_W'(shift);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      empty_q <= 1'b1;
+      read_q   <= '0;
+      write_q  <= '0;
+      count_q  <= '0;
+      empty_q  <= 1'b1;
+      single_q <= 1'b0;
+    end else if (flush_i) begin
+      read_q   <= '0;
+      write_q  <= '0;
+      count_q  <= '0;
+      empty_q  <= 1'b1;
+      single_q <= 1'b0;
     end else begin
-      count_q <= count_d;
-      empty_q <= count_d == '0;
-    end
-  end
-
-  // ENTRIES
-  for (genvar i = 0; i < DEPTH; i++) begin : g_entry
-    entry_t above;
-
-    if (i + 1 < DEPTH) begin : g_above
-      assign above = entry_q[i+1];
-    end else begin : g_top
-      assign above = entry_q[i];
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (store && store_index == COUNT_W'(i)) begin
-        entry_q[i] <= push_entry_i;
-      end else if (shift) begin
-        entry_q[i] <= above;
-      end
+      read_q   <= read_q + index_t'(pop_stored);
+      write_q  <= write_q + index_t'(store_count);
+      count_q  <= count_d;
+      empty_q  <= count_d == '0;
+      single_q <= count_d == COUNT_W'(1);
     end
   end
 
@@ -86,8 +148,12 @@ module tk_aligner_fetch_buffer #(
 
   // ASSERTIONS
   `TK_ASSERT(fetch_buffer_within_depth, count_q <= COUNT_W'(DEPTH))
-  `TK_ASSERT(fetch_buffer_no_overflow, push_i |-> count_q < COUNT_W'(DEPTH))
-  `TK_ASSERT(fetch_buffer_pop_valid, pop_i |-> head_valid_o)
+  `TK_ASSERT(fetch_buffer_no_overflow,
+             !flush_i |-> count_q + COUNT_W'(store_count) <= COUNT_W'(DEPTH))
+  `TK_ASSERT(fetch_buffer_pop_valid, (pop_i & ~head_valid_o) == '0)
+  `TK_ASSERT(fetch_buffer_pop_in_order, pop_i[1] |-> pop_i[0])
+  `TK_ASSERT(fetch_buffer_push_in_order, push_i[1] |-> push_i[0])
   `TK_ASSERT(fetch_buffer_empty_copy, empty_q == (count_q == '0))
+  `TK_ASSERT(fetch_buffer_single_copy, single_q == (count_q == COUNT_W'(1)))
 
 endmodule

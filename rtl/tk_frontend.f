@@ -16,6 +16,7 @@ tk_icache_fence.sv
 tk_icache.sv
 tk_aligner_fetch_buffer.sv
 tk_aligner_boundary.sv
+tk_aligner_inst_queue.sv
 tk_aligner.sv
 tk_decode_slot.sv
 tk_decoder.sv

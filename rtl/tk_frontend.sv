@@ -154,7 +154,7 @@ module tk_frontend
   // INSTRUCTION CACHE TO ALIGNER
   logic [FETCH_WIDTH-1:0] window_valid;
   window_t [FETCH_WIDTH-1:0] window;
-  logic window_credit;
+  logic [FETCH_WIDTH-1:0] window_credit;
 
   // ALIGNER TO DECODER
   logic [ALIGN_WIDTH-1:0] slot_valid;
@@ -268,13 +268,10 @@ module tk_frontend
   );
 
   // TIE-OFFS UNTIL THE PAIR PATH LANDS
-  // The instruction cache still takes one block and sends one window per
-  // cycle, so the upper slots stay empty.
+  // I1 is offered slot 0 only, so the icache takes one block per cycle.
   logic [FETCH_WIDTH-1:0] icache_fetch_valid;
-  logic [FETCH_WIDTH-1:0] icache_credit;
 
   assign icache_fetch_valid = {{(FETCH_WIDTH - 1) {1'b0}}, fetch_valid[0]};
-  assign icache_credit = {{(FETCH_WIDTH - 1) {1'b0}}, window_credit};
 
   tk_icache u_icache (
       .clk_i               (clk_i),
@@ -287,7 +284,7 @@ module tk_frontend
       .data_clk_en_i       (ic_data_en),
       .window_valid_o      (window_valid),
       .window_o            (window),
-      .window_credit_i     (icache_credit),
+      .window_credit_i     (window_credit),
       .l2_req_valid_o      (l2_req_valid_o),
       .l2_req_ready_i      (l2_req_ready_i),
       .l2_req_line_o       (l2_req_line_o),
@@ -338,8 +335,8 @@ module tk_frontend
       .clk_i          (aligner_clk),
       .rst_ni         (rst_ni),
       .flush_i        (flush),
-      .window_valid_i (window_valid[0]),
-      .window_i       (window[0]),
+      .window_valid_i (window_valid),
+      .window_i       (window),
       .window_credit_o(window_credit),
       .slot_valid_o   (slot_valid),
       .slot_o         (slot),

@@ -14,15 +14,36 @@
 #include "Vtb_aligner.h"
 #include "tk_model.h"
 #include "verilated.h"
+#include "verilated_types.h"
 
 namespace {
 
 constexpr unsigned kAlignWidth = 5;
 constexpr unsigned kDecodeWidth = 4;
-constexpr unsigned kBufferDepth = 4;
+constexpr unsigned kFetchWidth = 2;
 constexpr unsigned kSeqModulo = 64;
 constexpr unsigned kMaxReports = 4;  // mismatches reported per test before it stops
 constexpr unsigned kStallLimit = 64;
+
+// PORT FIELDS
+// Packed arrays of the testbench top arrive as plain integers or as wide
+// word arrays, depending on their width.
+template <typename T>
+void put_bits(T& signal, unsigned offset, unsigned width, uint64_t value) {
+  for (unsigned i = 0; i < width; ++i) {
+    T bit = T(1) << (offset + i);
+    signal = (value >> i) & 1 ? T(signal | bit) : T(signal & ~bit);
+  }
+}
+template <std::size_t N>
+void put_bits(VlWide<N>& signal, unsigned offset, unsigned width, uint64_t value) {
+  for (unsigned i = 0; i < width; ++i) {
+    unsigned at = offset + i;
+    uint32_t bit = uint32_t(1) << (at % 32);
+    if ((value >> i) & 1) signal[at / 32] |= bit;
+    else signal[at / 32] &= ~bit;
+  }
+}
 
 // ENCODINGS
 uint32_t r_type(unsigned opcode, unsigned rd, unsigned funct3, unsigned rs1, unsigned rs2,
@@ -189,6 +210,7 @@ struct Window {
   bool uoc_carry = false;
   uint16_t uoc_carry_bits = 0;
   std::array<uint16_t, 16> data{};
+  bool with_previous = false;  // second window of a pair, presented beside the first
 };
 
 struct Expected {
@@ -203,12 +225,15 @@ struct Settings {
   unsigned window_percent = 100; // chance the cache sends when it can
   unsigned latency = 0;          // cycles from credit use to the window
   unsigned flush_in_flight = 0;  // percent chance that a flush cycle also carries a window
+  unsigned pair_percent = 50;    // chance that the next window goes beside the first
   uint64_t max_cycles = 200000;
 };
 
 struct Stats {
   uint64_t groups = 0, slots = 0, windows = 0, fused = 0, straddlers = 0, partial = 0, empty = 0,
-           faults = 0, breakpoints = 0, five = 0, two_blocks = 0, other_path = 0, handed_carry = 0;
+           faults = 0, breakpoints = 0, five = 0, two_blocks = 0, other_path = 0, handed_carry = 0,
+           pairs = 0, pairs_written = 0, pair_straddlers = 0, double_credits = 0;
+  unsigned max_blocks = 0;  // blocks with slots in one group
 };
 
 // BENCH
@@ -220,6 +245,9 @@ class Bench {
     context_.randReset(2);
     context_.randSeed(int(seed & 0x7fffffff));
     top_.reset(new Vtb_aligner(&context_));
+    top_->eval();
+    depth_ = top_->buffer_depth_o;
+    credits_ = depth_;
   }
   ~Bench() { top_->final(); }
 
@@ -274,6 +302,19 @@ class Bench {
               window = build(item.block);
               issue = true;
               have = source(item);
+              // The icache pairs two consecutive legacy blocks without a
+              // translation fault, each on its own credit
+              if (have && !flush && item.kind == Item::kWindow && !item.block.other_path &&
+                  credits_ > 1 && window.fetch_fault == kFaultNone &&
+                  item.block.translation_fault == kFaultNone &&
+                  pick(100) < settings.pair_percent) {
+                --credits_;
+                Window second = build(item.block);
+                second.with_previous = true;
+                pending_second_ = second;
+                have_second_ = true;
+                have = source(item);
+              }
             }
             break;
         }
@@ -289,16 +330,18 @@ class Bench {
       if (issue) {
         --credits_;
         pipe_.push_back({cycle_ + settings.latency, window});
+        if (have_second_) pipe_.push_back({cycle_ + settings.latency, pending_second_});
       }
+      have_second_ = false;
       cycle(flush);
     }
     if (errors == 0 && (!expected_.empty() || !pipe_.empty()))
       report("stream did not drain: " + std::to_string(expected_.size()) +
              " slots still expected after " + std::to_string(cycle_) + " cycles" +
              (expected_.empty() ? std::string() : ", next " + expected_.front().slot.str()));
-    if (errors == 0 && credits_ != kBufferDepth)
+    if (errors == 0 && credits_ != depth_)
       report("credits after drain are " + std::to_string(credits_) + ", not " +
-             std::to_string(kBufferDepth));
+             std::to_string(depth_));
     return errors == 0;
   }
 
@@ -367,7 +410,7 @@ class Bench {
   void drop_stream() {
     expected_.clear();
     pipe_.clear();
-    credits_ = kBufferDepth;
+    credits_ = depth_;
     issued_any_ = false;
     last_issued_taken_ = false;
     last_issued_other_ = false;
@@ -376,23 +419,24 @@ class Bench {
     burst_ = 0;
   }
 
-  void present(const Window& window) {
+  void present(const Window& window, unsigned slot) {
     uint64_t base = window.block.start_pc & ~uint64_t(31);
-    top_->seq_i = window.block.seq;
-    top_->va_window_i = base >> 5;
-    top_->start_hw_i = (window.block.start_pc >> 1) & 15;
-    top_->end_hw_i = window.block.end_hw;
-    top_->taken_i = window.block.taken;
-    top_->sequential_i = window.sequential;
-    top_->bkpt_mask_i = window.bkpt_mask;
-    top_->fetch_fault_i = window.fetch_fault;
-    top_->window_fault_i = window.window_fault;
-    top_->legacy_only_i = window.legacy_only;
-    top_->after_uoc_i = window.after_uoc;
-    top_->uoc_carry_i = window.uoc_carry;
-    top_->uoc_carry_bits_i = window.uoc_carry_bits;
+    put_bits(top_->seq_i, 6 * slot, 6, window.block.seq);
+    put_bits(top_->va_window_i, 34 * slot, 34, base >> 5);
+    put_bits(top_->start_hw_i, 4 * slot, 4, (window.block.start_pc >> 1) & 15);
+    put_bits(top_->end_hw_i, 4 * slot, 4, window.block.end_hw);
+    put_bits(top_->taken_i, slot, 1, window.block.taken);
+    put_bits(top_->sequential_i, slot, 1, window.sequential);
+    put_bits(top_->bkpt_mask_i, 17 * slot, 17, window.bkpt_mask);
+    put_bits(top_->fetch_fault_i, 2 * slot, 2, window.fetch_fault);
+    put_bits(top_->window_fault_i, 2 * slot, 2, window.window_fault);
+    put_bits(top_->legacy_only_i, slot, 1, window.legacy_only);
+    put_bits(top_->after_uoc_i, slot, 1, window.after_uoc);
+    put_bits(top_->uoc_carry_i, slot, 1, window.uoc_carry);
+    put_bits(top_->uoc_carry_bits_i, 16 * slot, 16, window.uoc_carry_bits);
     for (unsigned i = 0; i < 8; ++i)
-      top_->data_i[i] = uint32_t(window.data[2 * i]) | uint32_t(window.data[2 * i + 1]) << 16;
+      top_->data_i[8 * slot + i] =
+          uint32_t(window.data[2 * i]) | uint32_t(window.data[2 * i + 1]) << 16;
   }
 
   void accept(const Window& window) {
@@ -402,6 +446,7 @@ class Bench {
                     (slots.front().straddler || slots.front().fault_high);
     for (const ModelSlot& slot : slots) expected_.push_back({slot, window.block, carry_in});
     ++stats.windows;
+    stats.pairs += window.with_previous;
   }
 
   // A block of the other path advances the model's stream without slots.
@@ -435,15 +480,17 @@ class Bench {
       pass_other(pipe_.front().second);
       pipe_.pop_front();
     }
-    bool valid = !pipe_.empty() && pipe_.front().first <= cycle_;
-    Window window;
-    if (valid) {
-      window = pipe_.front().second;
+    std::array<Window, kFetchWidth> window;
+    unsigned count = 0;
+    while (count < kFetchWidth && !pipe_.empty() && pipe_.front().first <= cycle_ &&
+           !pipe_.front().second.other_path && (count == 0) != pipe_.front().second.with_previous) {
+      window[count] = pipe_.front().second;
       pipe_.pop_front();
-      if (window.after_uoc) hand_over(window);
-      present(window);
+      if (window[count].after_uoc) hand_over(window[count]);
+      present(window[count], count);
+      ++count;
     }
-    top_->window_valid_i = valid;
+    top_->window_valid_i = (1u << count) - 1;
     top_->flush_i = flush;
 
     // Ready with stall bursts
@@ -458,10 +505,19 @@ class Bench {
     top_->clk_i = 0;
     top_->eval();
 
-    if (valid && !flush) accept(window);
+    if (!flush)
+      for (unsigned i = 0; i < count; ++i) accept(window[i]);
     if (!flush) sample(ready);
-    if (top_->window_credit_o && !flush) {
-      if (++credits_ > kBufferDepth) report("more credits returned than windows sent");
+    if (!flush) {
+      stats.pairs_written += top_->mon_pair_written_o;
+      stats.pair_straddlers += top_->mon_pair_straddler_o;
+    }
+    unsigned credit = top_->window_credit_o;
+    if (credit == 2) report("second credit bit without the first");
+    if (credit && !flush) {
+      credits_ += credit == 3 ? 2 : 1;
+      stats.double_credits += credit == 3;
+      if (credits_ > depth_) report("more credits returned than windows sent");
     }
 
     top_->clk_i = 1;
@@ -501,7 +557,6 @@ class Bench {
     if (group[count - 1].fuse_next) report_group(group, "a pair is split across groups");
     if (count == kAlignWidth && !group[3].fuse_next)
       report_group(group, "fifth slot used without a pair starting in the fourth");
-    if (boundaries > 1) report_group(group, "group holds slots of more than two blocks");
     for (unsigned i = 0; i + 1 < count; ++i) {
       if (group[i].last && group[i + 1].seq != (group[i].seq + 1) % kSeqModulo)
         report_group(group, "group joins blocks whose seq numbers are not consecutive");
@@ -540,6 +595,7 @@ class Bench {
     stats.slots += count;
     stats.five += count == kAlignWidth;
     stats.two_blocks += boundaries == 1;
+    stats.max_blocks = std::max(stats.max_blocks, boundaries + 1);
     if (first_transfer == 0) first_transfer = cycle_;
     last_transfer = cycle_;
   }
@@ -602,7 +658,10 @@ class Bench {
   Model model_;
   std::deque<Expected> expected_;
   std::deque<std::pair<uint64_t, Window>> pipe_;
-  unsigned credits_ = kBufferDepth;
+  Window pending_second_;
+  bool have_second_ = false;
+  unsigned depth_ = 0;  // credits, from the package
+  unsigned credits_ = 0;
   unsigned seq_ = 0;
   bool issued_any_ = false;
   bool last_issued_taken_ = false;
@@ -669,14 +728,24 @@ struct Result {
 void directed(Result& result, uint64_t seed) {
   const uint64_t w = 0x10000;
 
+  // A requirement names what the run must have shown, beyond matching the model
+  using Requirement = std::function<std::string(const Stats&)>;
   auto run_list = [&](const std::string& name, Memory& memory, std::vector<Item> items,
-                      std::function<void(Bench&)> setup = nullptr) {
+                      std::function<void(Bench&)> setup = nullptr,
+                      Requirement requirement = nullptr) {
     Bench bench(name, memory, seed);
     bench.settings.ready_percent = 100;
     if (setup) setup(bench);
     bool good = bench.run(list_source(items));
-    std::printf("%-32s %s (%llu groups)\n", name.c_str(), good ? "pass" : "FAIL",
-                (unsigned long long)bench.stats.groups);
+    std::string missing = requirement ? requirement(bench.stats) : std::string();
+    if (good && !missing.empty()) {
+      std::printf("FAIL %s: %s\n", name.c_str(), missing.c_str());
+      good = false;
+    }
+    std::printf("%-32s %s (%llu groups, %llu pairs sent, %llu written together, up to %u blocks "
+                "in a group)\n", name.c_str(), good ? "pass" : "FAIL",
+                (unsigned long long)bench.stats.groups, (unsigned long long)bench.stats.pairs,
+                (unsigned long long)bench.stats.pairs_written, bench.stats.max_blocks);
     result.add(name, good);
   };
 
@@ -835,6 +904,121 @@ void directed(Result& result, uint64_t seed) {
     run_list("sequence_gaps", local, gaps,
              [](Bench& bench) { bench.settings.ready_percent = 30; });
   }
+
+  auto paired = [](Bench& bench) { bench.settings.pair_percent = 100; };
+
+  // Groups across three and four short blocks, with an empty block among
+  // them. Window A holds one-instruction blocks and ends on the first half
+  // of a load; window B starts with its second half.
+  {
+    Memory local(seed + 5);
+    const uint64_t a = w + 0x200, b = a + 32;
+    for (uint64_t at = a; at < a + 30; at += 2) local.put(at, 0x0485);
+    local.code(a + 30, {i_type(0x03, 10, 3, 11, 8)});
+    for (uint64_t at = b + 2; at < b + 32; at += 2) local.put(at, 0x0485);
+    std::vector<Item> items;
+    for (unsigned i = 0; i < 12; ++i) {
+      items.push_back(window_item(a, 0, true));        // one instruction
+      items.push_back(window_item(a + 4, 4, true));    // one instruction
+      items.push_back(window_item(a + 12, 7, true));   // two instructions
+      items.push_back(window_item(a + 30, 15, false)); // empty, dangling
+      items.push_back(window_item(b, 0, true));        // the straddler only
+      items.push_back(window_item(b + 6, 3, true));    // one instruction
+    }
+    auto spans_four = [](const Stats& stats) {
+      return stats.max_blocks >= 4 ? std::string()
+                                   : "no group held slots of four blocks (at most " +
+                                         std::to_string(stats.max_blocks) + ")";
+    };
+    // Groups span many blocks when decode falls behind and the queue fills
+    run_list("groups_across_blocks", local, items, [](Bench& bench) {
+      bench.settings.pair_percent = 100;
+      bench.settings.ready_percent = 40;
+    }, spans_four);
+    run_list("groups_across_blocks_stalls", local, items, [](Bench& bench) {
+      bench.settings.pair_percent = 70;
+      bench.settings.ready_percent = 50;
+      bench.settings.stall_burst = 5;
+      bench.settings.latency = 1;
+    }, spans_four);
+  }
+
+  // A tight loop taken back to halfword 0 of its own window, with the first
+  // half of a 32-bit instruction at halfword 15 after the loop. A pair of two
+  // iterations must not pass that halfword to the second, which starts at a
+  // taken target. The loop then falls through into the next window, which
+  // carries the straddler.
+  {
+    Memory local(seed + 6);
+    const uint64_t a = w + 0x400;
+    uint64_t at = a;
+    for (unsigned i = 0; i < 6; ++i) at = local.code(at, {0x0485});
+    at = local.code(at, {r_type(0x63, 0, 1, 10, 0, 0x7f)});  // bne, halfwords 6 and 7
+    local.code(at, {0x0485, 0x0485});                         // halfwords 8 and 9
+    for (at = a + 20; at < a + 30; at += 2) local.put(at, 0x0485);
+    local.code(a + 30, {(0x12345u << 12) | 5u << 7 | 0x37});  // lui at halfword 15
+    for (at = a + 34; at < a + 64; at += 2) local.put(at, 0x0485);
+    std::vector<Item> items;
+    for (unsigned i = 0; i < 9; ++i) items.push_back(window_item(a, 9, true));
+    items.push_back(window_item(a, 15, false));
+    items.push_back(window_item(a + 32, 5, true));
+    for (unsigned i = 0; i < 5; ++i) items.push_back(window_item(a, 7, true));
+    items.push_back(window_item(a, 15, true));  // taken on the dangling half: partial
+    items.push_back(window_item(a + 32, 15, true));
+    run_list("carry_tight_loop", local, items, paired);
+  }
+
+  // A not-taken first block that ends on the first half of a 32-bit
+  // instruction, paired with the block after it. The straddler must be found
+  // in the pair's own cycle.
+  {
+    Memory local(seed + 7);
+    const uint64_t a = w + 0x600, b = a + 32;
+    for (uint64_t at = a + 20; at < a + 30; at += 2) local.put(at, 0x0485);
+    local.code(a + 30, {i_type(0x13, 12, 0, 12, 5)});  // addi at halfword 15
+    local.code(b + 2, {0x000122b7, 0x00128293});       // fusable pair after it
+    for (uint64_t at = b + 10; at < b + 32; at += 2) local.put(at, 0x0485);
+    std::vector<Item> items;
+    for (unsigned i = 0; i < 10; ++i) {
+      items.push_back(window_item(a + 20, 15, false));
+      items.push_back(window_item(b, 5 + i % 3, true));
+    }
+    auto straddles = [](const Stats& stats) {
+      return stats.pair_straddlers > 0
+                 ? std::string()
+                 : std::string("no straddler into the second window of a pair written together");
+    };
+    run_list("carry_into_pair", local, items, paired, straddles);
+  }
+
+  // Two windows per cycle on credits, with slow and late decode
+  {
+    Memory local(seed + 8);
+    std::mt19937_64 local_random(seed + 8);
+    CodeWriter local_writer(local, local_random);
+    local_writer.region(w + 0x800, w + 0xa00, Mix{});
+    std::vector<Item> items;
+    for (unsigned round = 0; round < 4; ++round) {
+      sequential_items(items, w + 0x800, w + 0xa00);
+      items.push_back(marker(Item::kFlush));
+      for (unsigned i = 0; i < 16; ++i)
+        items.push_back(window_item(w + 0x800 + 32 * i + 2 * (i % 8), 8 + i % 8, true));
+    }
+    auto doubles = [](const Stats& stats) {
+      return stats.double_credits > 0 && stats.pairs_written > 0
+                 ? std::string()
+                 : std::string("no cycle returned two credits or wrote a pair");
+    };
+    for (unsigned latency : {0u, 1u, 3u}) {
+      run_list("two_windows_credits_latency" + std::to_string(latency), local, items,
+               [latency](Bench& bench) {
+                 bench.settings.pair_percent = 100;
+                 bench.settings.latency = latency;
+                 bench.settings.ready_percent = 60;
+               },
+               doubles);
+    }
+  }
 }
 
 // RANDOM TESTS
@@ -986,6 +1170,43 @@ void throughput(Result& result, uint64_t seed) {
                          std::to_string(latency);
       Bench bench(name, memory, seed);
       bench.settings.latency = latency;
+      bool good = bench.run(list_source(items));
+      double span = double(bench.last_transfer - bench.first_transfer + 1);
+      double rate = double(bench.stats.slots) / span;
+      std::printf("%-32s %s (%.3f instructions per cycle over %.0f cycles, target %.2f)\n",
+                  name.c_str(), good && rate >= kTarget ? "pass" : "FAIL", rate, span, kTarget);
+      if (good && rate < kTarget)
+        std::printf("FAIL %s: %.3f instructions per cycle with slot_ready_i high\n", name.c_str(),
+                    rate);
+      result.add(name, good && rate >= kTarget);
+    }
+  }
+
+  // Loops of short taken blocks, sent as pairs. One window per cycle gives
+  // 3.5 instructions per cycle or less here.
+  struct Loop {
+    const char* name;
+    std::vector<std::pair<unsigned, unsigned>> blocks;  // start and end halfword in one window
+  };
+  const std::vector<Loop> loops = {
+      {"six_one", {{0, 11}, {12, 13}}},  // 6 and 1 instructions
+      {"branchy", {{0, 3}, {4, 9}, {10, 15}}},  // 2, 3 and 3 instructions
+  };
+  for (const Loop& loop : loops) {
+    for (unsigned latency : {0u, 2u}) {
+      Memory memory(seed);
+      const uint64_t base = 0x30000;
+      for (uint64_t at = base; at < base + 32; at += 4)
+        memory.put(at, r_type(0x33, 1 + at % 31, 0, 5, 6, 0));
+      std::vector<Item> items;
+      for (unsigned i = 0; i < 1000; ++i)
+        for (auto [start, end] : loop.blocks)
+          items.push_back(window_item(base + 2 * start, end, true));
+      std::string name = std::string("throughput_") + loop.name + "_latency" +
+                         std::to_string(latency);
+      Bench bench(name, memory, seed);
+      bench.settings.latency = latency;
+      bench.settings.pair_percent = 100;
       bool good = bench.run(list_source(items));
       double span = double(bench.last_transfer - bench.first_transfer + 1);
       double rate = double(bench.stats.slots) / span;
