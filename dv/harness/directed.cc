@@ -634,9 +634,12 @@ void parity(Bench& bench, bool data) {
     if (*cycle == 0) *cycle = bench.now();
     int way = way_of(text);
 
-    // Every way of the set read in one cycle gets one flip in its tag.
+    // Every way of the first set read in one cycle gets one flip in its tag.
+    // A pair reads two sets in tag banks of opposite parity, and only the
+    // first is upset, so that the block that reads it sees every way fail.
     if (!data) {
       if (bench.now() != *cycle) return -1;
+      if (!upsets->empty() && set_of(text, row) != upsets->front().set) return -1;
       for (const Upset& upset : *upsets)
         if (upset.way == way) return -1;
       upsets->push_back({text, row, way, set_of(text, row)});
