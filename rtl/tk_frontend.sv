@@ -267,17 +267,11 @@ module tk_frontend
       .snoop_check_hit_o  (snoop_check_hit)
   );
 
-  // TIE-OFFS UNTIL THE PAIR PATH LANDS
-  // I1 is offered slot 0 only, so the icache takes one block per cycle.
-  logic [FETCH_WIDTH-1:0] icache_fetch_valid;
-
-  assign icache_fetch_valid = {{(FETCH_WIDTH - 1) {1'b0}}, fetch_valid[0]};
-
   tk_icache u_icache (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .flush_i             (flush),
-      .fetch_valid_i       (icache_fetch_valid),
+      .fetch_valid_i       (fetch_valid),
       .fetch_i             (fetch),
       .fetch_take_o        (fetch_take),
       .wake_first_i        (wake_first),
