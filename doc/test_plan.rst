@@ -399,6 +399,15 @@ a gated path.
        equal the trips seen, no block may hit while forced, forced legacy
        mode must last exactly FORCE legacy blocks after the trip's resync,
        and a hit must follow it
+   * - ``power_wdog_redirect``
+     - the ``power_watchdog`` setting, with rename redirecting to the oldest
+       instruction not taken in the cycle of one trip in three and in the
+       cycle after the next. The redirect cancels the trip's resync request,
+       so no resync may come after it within LIMIT cycles of the trip, while
+       the third trip must resync. CNT_WDOG_TRIPS must count every trip, and
+       the FORCE blocks after a redirect must go to the legacy path. Snoops
+       wait while a trip is checked, and a trip that meets an open snoop is
+       not checked
    * - ``power_gating_stream``
      - the loop kernel of ``power.S`` run twice from reset with the same
        trace and seed, with GATE_EN set and clear: the blocks taken and the

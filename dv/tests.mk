@@ -125,7 +125,7 @@ DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_bound
 	uoc_snoop_cached:uoc uoc_evict_parity:uoc uoc_force_legacy:control uoc_enable_toggle:control \
 	uoc_filter_on:control uoc_filter_off:control uoc_filter_interval:control uoc_flush_build:control
 
-DIRECTED_TESTS += power_miss_bound:power power_long_streak:power power_fill_sleep:power power_watchdog:power power_gating_stream:power power_registers:power
+DIRECTED_TESTS += power_miss_bound:power power_long_streak:power power_fill_sleep:power power_watchdog:power power_wdog_redirect:power power_gating_stream:power power_registers:power
 directed_name = $(word 1,$(subst :, ,$(1)))
 directed_program = $(HARNESS_CASES)/$(word 2,$(subst :, ,$(1))).elf
 $(foreach test,$(DIRECTED_TESTS),$(eval $(call harness_run,test-$(call directed_name,$(test)),\

@@ -430,6 +430,7 @@ module tk_frontend
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush),
+      .redirect_i    (redirect_valid_i),
       .resync_valid_i(resync_valid),
       .gate_en_i     (config_q.gate_en),
       .sleep_after_i (config_q.sleep_after),

@@ -5,6 +5,7 @@ module tk_path_power
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,        // redirect or resync
+    input logic redirect_i,     // redirect_valid_i; it cancels the watchdog's request
     input logic resync_valid_i, // the FTQ's resync pulse; it takes the watchdog's request
 
     // CONFIGURATION
@@ -32,7 +33,7 @@ module tk_path_power
     input  logic rename_ready_i,
     input  logic ftq_pending_i,   // the FTQ holds a block not yet delivered
     input  logic delivered_i,     // rename took a micro-op this cycle
-    output logic wdog_resync_o,   // resync request, held until resync_valid_i
+    output logic wdog_resync_o,   // resync request, held until resync_valid_i or a redirect
     output logic forced_o,        // legacy mode forced by the watchdog (STATUS)
     output logic wdog_trip_o      // one-cycle pulse per trip
 );
@@ -187,6 +188,11 @@ module tk_path_power
   // without forcing legacy mode. Sends made while the resync request waits
   // are flushed by it, so only later sends count against FORCE.
   //
+  // A redirect in the trip cycle or while the request waits cancels the
+  // request, and the FTQ never sees it in the redirect cycle. The trip stays
+  // counted and its forced blocks follow the redirect instead, because the
+  // redirect flushes exactly as the resync would have.
+  //
   // FORCE counts a registered copy of the send, because the send is U1's
   // late decision. A send in a trip cycle is left out of the copy. The last
   // counted send ends the forced mode in the cycle after it was made, from
@@ -217,7 +223,7 @@ module tk_path_power
     end
   end
 
-  assign resync_d = trip || (resync_q && !resync_valid_i);
+  assign resync_d = (trip || (resync_q && !resync_valid_i)) && !redirect_i;
 
   always_comb begin
     force_left_d = force_left_q;
@@ -246,7 +252,7 @@ module tk_path_power
     end
   end
 
-  assign wdog_resync_o = resync_q;
+  assign wdog_resync_o = resync_q && !redirect_i;
   assign forced_o      = forced_q && !(force_send_q && force_last_q);
   assign wdog_trip_o   = trip;
 
@@ -275,9 +281,11 @@ module tk_path_power
   `TK_ASSERT(gated_matches_state_a, gated_o == (state_q == POWER_ASLEEP))
 
   // Watchdog request and trips
-  `TK_ASSERT_HOLD(resync_held_a, wdog_resync_o, resync_valid_i)
+  `TK_ASSERT_HOLD(resync_held_a, resync_q, resync_valid_i || redirect_i)
   `TK_ASSERT(resync_is_flush_a, resync_valid_i |-> flush_i)
-  `TK_ASSERT(trip_requests_a, wdog_trip_o |=> wdog_resync_o)
+  `TK_ASSERT(redirect_is_flush_a, redirect_i |-> flush_i)
+  `TK_ASSERT(trip_requests_a, wdog_trip_o && !redirect_i |=> resync_q)
+  `TK_ASSERT(redirect_cancels_a, redirect_i |-> !wdog_resync_o ##1 !resync_q)
   `TK_ASSERT(trip_pulse_a, wdog_trip_o |=> !wdog_trip_o)
   `TK_ASSERT(no_trip_when_off_a, (wdog_limit_i == '0) |-> !wdog_trip_o)
   `TK_ASSERT(forced_matches_count_a, forced_q == (force_left_q != '0))
@@ -292,6 +300,8 @@ module tk_path_power
   `TK_COVER(wake_from_saturated_c, gated_o && legacy_send_i && streak_q == STREAK_MAX)
   `TK_COVER(wake_longest_c, (state_q == POWER_WAKING) && wake_left_q == wake_t'(WAKE_BOUND - 2))
   `TK_COVER(trip_in_forced_c, wdog_trip_o && forced_o)
+  `TK_COVER(trip_with_redirect_c, wdog_trip_o && redirect_i)
+  `TK_COVER(request_with_redirect_c, resync_q && redirect_i)
   `TK_COVER(force_ends_c, $fell(forced_o))
 `endif
 

@@ -2079,6 +2079,7 @@ const Test kTests[] = {
     {"power_long_streak", power_long_streak},
     {"power_fill_sleep", power_fill_sleep},
     {"power_watchdog", power_watchdog},
+    {"power_wdog_redirect", power_wdog_redirect},
     {"power_gating_stream", power_gating_stream},
     {"power_registers", power_registers},
     {"uoc_force_legacy", uoc_force_legacy},

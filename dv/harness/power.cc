@@ -527,6 +527,156 @@ void power_watchdog(Bench& bench) {
   if (state->force_windows == 0 || state->returns == 0) bench.fail("stream mode never came back after a forced window");
 }
 
+// The power_watchdog setting, with rename redirecting in the cycle of a trip
+// or in the cycle after it for two trips of every three. A redirect cancels
+// the trip's resync request, so no resync may follow the redirect before the
+// next trip can come, while the trip is still counted and its FORCE blocks
+// follow the redirect. The third trip resyncs as usual. Snoops wait while a
+// trip is checked, so that every resync seen then comes from the watchdog.
+void power_wdog_redirect(Bench& bench) {
+  need_uoc(bench);
+  const unsigned kLimit = 24, kForce = 6, kRounds = 10;
+  const std::vector<unsigned> runs = {200, 150, 260};
+  Symbols symbols = symbols_of(bench);
+  uint64_t exit_pc = symbol_of(bench, symbols, "pw_exit");
+  uint64_t exit_line = bench.line_of(bench.trace.initial, exit_pc);
+  bench.use_trace(hot_trace(bench, symbols, runs, runs_length(runs, 2 * kRounds)));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0;
+  bench.options.l2_latency = 200;
+  arm_exit(bench, symbols);
+
+  enum Kind { kAtTrip = 0, kAfterTrip = 1, kPlain = 2, kUnchecked = 3 };
+  static const char* kKindName[] = {"redirect in the trip cycle", "redirect in the cycle after", "no redirect",
+                                    "snoop open"};
+  Monitor monitor(bench);
+  struct State {
+    bool armed = false;
+    bool snooped = false;
+    uint64_t last_exit = 0;
+    uint64_t exits = 0;
+    unsigned rotation = 0;
+    Kind planned = kPlain;  // chosen before the trip cycle is driven
+    bool open = false;      // a trip is being checked
+    Kind kind = kPlain;
+    uint64_t trip_cycle = 0;
+    uint64_t redirect_cycle = 0;
+    bool resynced = false;
+    uint64_t checked[4] = {0, 0, 0, 0};
+    bool counting = false;  // forced sends after a cancelled request
+    unsigned forced_sends = 0;
+    uint64_t force_windows = 0;
+    std::string error;
+  };
+  auto state = std::make_shared<State>();
+  auto fail_once = [state](const std::string& message) {
+    if (state->error.empty()) state->error = message;
+  };
+  bench.write_register(reg::kWdog, wdog_value(kLimit, kForce), [state](uint64_t, bool) { state->armed = true; });
+  bench.on_uop = [&bench, state, exit_pc](const ModelUop& uop, const Block&, bool correct) {
+    if (correct && uop.pc == exit_pc) {
+      state->last_exit = bench.now();
+      state->exits++;
+      state->snooped = false;
+    }
+  };
+
+  // The trip comes from flops, so it is known before the cycle's inputs
+  // are driven.
+  bench.on_cycle = [&bench, state, exit_line, kRounds] {
+    State& s = *state;
+    Vtk_frontend& d = bench.dut();
+    bool trip = d.rst_ni && d.mon_wdog_trip_o;
+    if (trip) {
+      if (!s.armed || bench.snoop_busy()) {
+        s.planned = kUnchecked;
+      } else {
+        s.planned = Kind(s.rotation++ % 3);
+        if (s.planned == kAtTrip) bench.redirect_now();
+      }
+    }
+    if (s.open && s.kind == kAfterTrip && bench.now() == s.trip_cycle + 1) bench.redirect_now();
+    if (trip || s.open || !s.armed || s.snooped || bench.snoop_busy() || bench.now() < s.last_exit + 40) return;
+    if (s.exits >= 2 * kRounds) return;
+    s.snooped = true;
+    bench.send_snoop(exit_line);
+  };
+
+  auto close = [state, fail_once, kLimit](uint64_t now) {
+    State& s = *state;
+    s.open = false;
+    s.checked[s.kind]++;
+    if (s.kind == kPlain && !s.resynced)
+      fail_once("the trip at cycle " + std::to_string(s.trip_cycle) + " had no resync within " +
+                std::to_string(kLimit) + " cycles (cycle " + std::to_string(now) + ")");
+  };
+  bench.on_sample = [&bench, &monitor, state, fail_once, close, kLimit, kForce] {
+    State& s = *state;
+    monitor.sample();
+    uint64_t now = bench.now();
+    bool redirect = bench.dut().redirect_valid_i;
+    bool resync = bench.dut().resync_valid_o;
+    if (s.open && now > s.trip_cycle + kLimit) close(now);
+
+    if (monitor.trip) {
+      if (s.open) close(now);
+      s.open = true;
+      s.kind = s.planned;
+      s.trip_cycle = now;
+      s.resynced = false;
+      s.counting = false;
+      s.planned = kPlain;
+    }
+    if (s.open && redirect) {
+      bool meant = (s.kind == kAtTrip && now == s.trip_cycle) || (s.kind == kAfterTrip && now == s.trip_cycle + 1);
+      if (!meant && s.kind != kUnchecked)
+        fail_once("an unplanned redirect at cycle " + std::to_string(now) + " after the trip at cycle " +
+                  std::to_string(s.trip_cycle));
+      s.redirect_cycle = now;
+      if (meant) {
+        s.counting = kForce > 0;
+        s.forced_sends = 0;
+      }
+    }
+    // A redirect that the bench could not drive leaves a trip that must resync.
+    if (s.open && !redirect && ((s.kind == kAtTrip && now == s.trip_cycle) ||
+                                (s.kind == kAfterTrip && now == s.trip_cycle + 1)))
+      s.kind = kPlain;
+    if (s.open && resync && now > s.trip_cycle) {
+      if ((s.kind == kAtTrip || s.kind == kAfterTrip) && now > s.redirect_cycle)
+        fail_once("resync at cycle " + std::to_string(now) + " after the redirect at cycle " +
+                  std::to_string(s.redirect_cycle) + " that cancelled the request of the trip at cycle " +
+                  std::to_string(s.trip_cycle));
+      s.resynced = true;
+    }
+
+    if (monitor.hit && monitor.forced)
+      fail_once("a block went to the micro-op cache at cycle " + std::to_string(now) + " in forced legacy mode");
+    if (s.counting && !redirect && monitor.forced && monitor.send) s.forced_sends++;
+    if (s.counting && !redirect && !monitor.forced && s.forced_sends > 0) {
+      s.counting = false;
+      s.force_windows++;
+      if (s.forced_sends != kForce)
+        fail_once("forced legacy mode after a cancelled request ended after " + std::to_string(s.forced_sends) +
+                  " blocks, not " + std::to_string(kForce));
+    }
+  };
+  bench.execute("power_wdog_redirect");
+  if (state->open) close(bench.now());
+  uint64_t counted = bench.final_register(reg::kWdogTrips);
+  std::printf("power_wdog_redirect: %" PRIu64 " trips (CNT_WDOG_TRIPS %" PRIu64 ")", monitor.trips, counted);
+  for (int kind = 0; kind < 4; kind++)
+    std::printf(", %" PRIu64 " with %s", state->checked[kind], kKindName[kind]);
+  std::printf(", %" PRIu64 " forced windows of %u blocks after a redirect\n", state->force_windows, kForce);
+  if (!state->error.empty()) bench.fail(state->error);
+  if (counted != monitor.trips)
+    bench.fail("CNT_WDOG_TRIPS reads " + std::to_string(counted) + ", the monitor saw " + std::to_string(monitor.trips) +
+               " trips");
+  for (int kind = 0; kind < 3; kind++)
+    if (state->checked[kind] == 0) bench.fail(std::string("no trip was checked with ") + kKindName[kind]);
+  if (state->force_windows == 0) bench.fail("no forced window ran to its end after a redirect");
+}
+
 // The same trace with gating on and off, in two runs from reset. The
 // stream is a function of the blocks taken, so both runs must take the same
 // blocks before their streams can be compared. Planted mispredictions are

@@ -8,6 +8,7 @@ void power_miss_bound(Bench& bench);
 void power_long_streak(Bench& bench);
 void power_fill_sleep(Bench& bench);
 void power_watchdog(Bench& bench);
+void power_wdog_redirect(Bench& bench);
 void power_gating_stream(Bench& bench);
 void power_registers(Bench& bench);
 

@@ -220,10 +220,6 @@ the clock.
   legacy mode, although the architecture enables them only for build
   writes. The clock gate enables come from flops on the same edge, which
   synthesis lint reports as nine warnings.
-- The specification cancels a pending resync request on a redirect in the
-  same cycle, except for fence.i and breakpoint writes. A watchdog request
-  is held until the FTQ's resync pulse instead, so a redirect does not
-  cancel it. No test aims at this case.
 - The harness cannot see which blocks read a snooped line before the
   invalidation, and lets off every block of a line that L2 is asked for
   again after the snoop (see doc/test_plan.rst).
