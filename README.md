@@ -223,8 +223,17 @@ the clock.
 - The harness cannot see which blocks read a snooped line before the
   invalidation, and lets off every block of a line that L2 is asked for
   again after the snoop (see doc/test_plan.rst).
-- `make sim4` (the four-state simulator) was not run on the design with the
-  micro-op cache and clock gates.
+- `make sim4` (the four-state simulator) was run with seed 11 on the design
+  with the micro-op cache and clock gates, before the watchdog's redirect
+  cancel. The model check, the aligner testbench (29 of 29), the seven
+  parameter builds and 96 of 97 top-level runs passed. `test-decode_sweep`
+  hit its 120-second timeout under load and passed alone in 49 seconds.
+  The micro-op cache testbench did not build, because its expected widths
+  of `fetch_t` and `window_t` (154 and 433 bits) predate the pair flag. With
+  155 and 434 it passed 43 of 43 tests at each of its four sizes. After the
+  redirect cancel, all 97 top-level runs passed in the four-state simulator.
+  It warns that loop indices are wider than their ranges (micro-op cache
+  tags, aligner, FTQ and register block), which is harmless.
 - `make coverage`, `make formal` and `make pnr` are not built yet and fail
   when run.
 - Counter wrap-around is not tested.
