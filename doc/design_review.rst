@@ -152,14 +152,17 @@ cache on come from. Rows whose fix is not built say so.
      - target miss
      - An instruction queue at P; X takes five from its head whatever blocks
        they belong to.
-     - not built yet (legacy path at two blocks per cycle)
+     - ``make test-aligner`` tests ``groups_across_blocks``,
+       ``groups_across_blocks_stalls`` and the ``throughput_`` loops
+       (6 + 1 and 2 + 3 + 3 blocks); ``make test`` legacy IPC per kernel
    * - R14
      - The same loop with its window boundary on a line boundary pairs
        nothing.
      - target miss
      - Tags banked by set parity and data by half line, so every
        fall-through into the next line pairs.
-     - not built yet (legacy path at two blocks per cycle)
+     - ``make test`` cases ``pair_line_cross``, ``pair_line_halves`` and
+       ``pair_straddle`` (the last fails, see the README's known issues)
    * - R15
      - A tight loop taken to halfword 0 of its own window, with a dangling
        32-bit first half at halfword 15 after it, gives the second block of a
@@ -167,15 +170,17 @@ cache on come from. Rows whose fix is not built say so.
      - data corruption
      - The second block's carry-in is set only when the first is not taken
        and ends on a dangling first halfword.
-     - not built yet (legacy path at two blocks per cycle)
+     - ``make test-aligner`` tests ``carry_tight_loop`` and
+       ``carry_into_pair``; ``make test`` case ``pair_tight_loop``
    * - R16
      - In a rotated loop every legacy pair is (Q, P), and P, the taken target
        the probe checks, is never probed or is delivered twice.
      - duplicated micro-ops, target miss
      - Every block passes U1 before its path is chosen, and only blocks that
        U1 sent to the legacy path form pairs.
-     - every block passes U1 today (``tk_path_ctrl``); pairs are not built
-       yet
+     - ``make test`` case ``pair_rotated_loop`` (the pair monitor fails a
+       run in which a block taken into I1 is delivered from the micro-op
+       cache)
    * - C1
      - Entry A (not taken, dangling halfword in line L) hits and U1 holds its
        halfword and L's pointer. Before the next block B reaches U1, L is
@@ -194,8 +199,10 @@ cache on come from. Rows whose fix is not built say so.
      - When block 0 goes to the legacy path, block 1 waits, and one block per
        cycle issues to I1, so the legacy path stays at one block per cycle.
      - target miss (3.6)
-     - The legacy path at two blocks per cycle, with R13 to R16.
-     - not built yet (``make test`` prints legacy IPC per kernel)
+     - The legacy path at two blocks per cycle, with R13 to R16. U1 sends
+       two legacy blocks per cycle, except a taken target that still owes
+       its probe, which waits a cycle.
+     - ``make test`` legacy IPC per kernel and the ``pair_`` cases
    * - C3
      - An upset in a micro-op cache data row delivers a wrong micro-op on
        every hit, and nothing records it.

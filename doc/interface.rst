@@ -817,7 +817,7 @@ and has no effect. Reserved fields read as 0 and ignore writes. The C header
    * - 0x098
      - CNT_IC_DATA_READS
      - RO
-     - instruction cache data array reads for fetches
+     - instruction cache data bank reads for fetches
    * - 0x0A0
      - CNT_UOC_LOOKUPS
      - RO
@@ -949,7 +949,8 @@ path, and ``CNT_UOC_HITS`` those that hit and went to the micro-op cache.
 ``CNT_UOC_BUILDS`` counts entries that became valid. ``CNT_UOC_ABORTS``
 counts builds that captured a block and did not make an entry, a dropped
 duplicate included. ``CNT_IC_DATA_READS`` counts instruction cache data
-array reads made for fetches. ``STATUS`` [0] is set while the path controller
+bank reads made for fetches. A pair of blocks in one window is one read, and
+a pair in two banks is two. ``STATUS`` [0] is set while the path controller
 is in stream mode.
 
 Gating and wake
