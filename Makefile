@@ -24,6 +24,28 @@ MACROS := $(basename $(notdir $(MACRO_MODELS)))
 export SEED JOBS BUILD
 $(shell mkdir -p $(BUILD))
 
+# VERILATOR C++
+# Code that runs once (construction, initial blocks, settling) is compiled
+# without optimization, since at -O2 it takes half of every build and saves
+# nothing at run time. The evaluation code and the harnesses are at -O2.
+# Output files are never grouped, because Verilator otherwise concatenates
+# them by the number of build jobs, and one changed line would then
+# recompile a whole group.
+VERILATOR_CXX := --output-groups 0 -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
+
+# Every Verilator build compiles through ccache when it is installed. The
+# cache sits below the build folder, so that no HOME is needed, and paths
+# inside the tree are hashed relative to its top. A mutant copy of the tree
+# then reuses the test build's objects and recompiles only the files that its
+# changed line reaches.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 # FRAGMENTS
 -include sw/sw.mk
 -include dv/model/model.mk
@@ -66,7 +88,7 @@ endif
 
 # Targets that fragments define stay off this list, so that a fragment
 # without them fails rather than passing empty.
-.PHONY: lint lint-slang test elab sim4 mutants mutants-ci
+.PHONY: lint lint-slang test elab sim4 mutants mutants-ci mutants-equiv
 .PHONY: coverage formal synth pnr clean
 
 # LINT
@@ -90,6 +112,9 @@ mutants:
 
 mutants-ci:
 	dv/mutants/run.sh --ci
+
+mutants-equiv:
+	dv/mutants/equiv.sh --record $$(awk -F'\t' '$$2 != "" { print $$1 }' dv/mutants/equivalent.tsv)
 
 # SYNTHESIS LINT
 elab:

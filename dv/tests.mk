@@ -11,8 +11,8 @@ HARNESS_TIMEOUT ?= 120
 # are randomized so that the run does not depend on zeros.
 HARNESS_VFLAGS := --cc --exe --build --top-module $(TOP) \
 	--assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	-CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model" \
-	-o tk_harness
+	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model" \
+	$(VERILATOR_CXX) -o tk_harness
 
 $(HARNESS): $(HARNESS_CXX_SOURCES) $(HARNESS_HEADERS) $(RTL_LIST) $(RTL_SOURCES) $(MACRO_MODELS)
 	@mkdir -p $(HARNESS_BUILD)

@@ -17,5 +17,5 @@ $(ALIGNER_BUILD)/Vtb_aligner: $(ALIGNER_PACKAGES) $(ALIGNER_TOP) $(ALIGNER_CXX) 
 		$(wildcard rtl/tk_aligner*.sv rtl/*.svh)
 	@mkdir -p $(ALIGNER_BUILD)
 	$(VERILATOR) $(ALIGNER_FLAGS) -j $(or $(JOBS),1) -Mdir $(ALIGNER_BUILD) -o Vtb_aligner \
-		-CFLAGS "-std=c++17 -O2 -I$(abspath dv/model)" \
+		-CFLAGS "-std=c++17 -I$(abspath dv/model)" $(VERILATOR_CXX) \
 		$(ALIGNER_PACKAGES) $(ALIGNER_TOP) $(abspath $(ALIGNER_CXX))

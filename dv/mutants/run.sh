@@ -14,6 +14,10 @@ jobs=${JOBS:-$(nproc)}
 seed=${SEED:-11}
 base=$out/base
 export MUTANT_BUILD=$out
+
+# One object cache for the test build, the baseline and every mutant copy,
+# so that a mutant recompiles only the C++ that its line changes
+export CCACHE_DIR=${CCACHE_DIR:-$root/${BUILD:-build}/ccache}
 unset MAKEFLAGS MFLAGS MAKELEVEL BUILD VERILATOR
 
 # Paths inside a copy, as dv/tests.mk and dv/aligner/aligner.mk name them
@@ -384,8 +388,10 @@ printf '%s\n' $ids | xargs -P "$jobs" -I{} "$0" --one {} | sort >"$out/results.t
 cat "$out/results.tsv"
 
 # SUMMARY
-# A survivor listed in equivalent.tsv is proved equal to the design again
-# here, so the list is never taken on trust.
+# A survivor listed in equivalent.tsv counts as proved when the proof's
+# inputs (the module's file, the packages, the mutated line, the eqy script
+# and the tool versions) are those recorded with its last proof, and is
+# proved again here otherwise.
 listed() {
   [[ -f $1 ]] && awk -F'\t' -v id="$2" '$1 == id && $2 != "" { found = 1 } END { exit !found }' "$1"
 }
@@ -399,7 +405,7 @@ for id in $ids; do
   if [[ $(verdict_of "$id") == survived* ]] && listed "$equivalent" "$id"; then
     echo "$id"
   fi
-done | xargs -r -P "$jobs" -I{} bash -c '"$1" "$2" >"$3/$2.equiv" 2>&1; echo $? >"$3/$2.proof"' _ "$here/equiv.sh" {} "$out"
+done | xargs -r -P "$jobs" -I{} bash -c '"$1" --check "$2" >"$3/$2.equiv" 2>&1; echo $? >"$3/$2.proof"' _ "$here/equiv.sh" {} "$out"
 
 killed=0 proved=0 waived=0 failed=0
 for id in $ids; do
@@ -408,7 +414,7 @@ for id in $ids; do
   if [[ $status == killed ]]; then
     killed=$((killed + 1))
   elif [[ $status == survived ]] && listed "$equivalent" "$id"; then
-    tail -1 "$out/$id.equiv"
+    cat "$out/$id.equiv"
     if [[ $(cat "$out/$id.proof") == 0 ]]; then
       proved=$((proved + 1))
     else

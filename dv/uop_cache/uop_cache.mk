@@ -39,6 +39,7 @@ $(UOP_CACHE_BUILD)/%/Vtb_uop_cache: $(UOP_CACHE_TOP) $(UOP_CACHE_CXX) dv/uop_cac
 	@mkdir -p $(@D)
 	$(VERILATOR) $(UOP_CACHE_FLAGS) -GSETS=$(call uop_cache_sets,$*) -GWAYS=$(call uop_cache_ways,$*) \
 		-j $(or $(JOBS),1) -Mdir $(@D) -o Vtb_uop_cache \
-		-CFLAGS "-std=c++17 -O2 -I$(abspath dv/uop_cache) -DUC_SETS_PARAM=$(call uop_cache_sets,$*) -DUC_WAYS_PARAM=$(call uop_cache_ways,$*)" \
+		-CFLAGS "-std=c++17 -I$(abspath dv/uop_cache) -DUC_SETS_PARAM=$(call uop_cache_sets,$*) -DUC_WAYS_PARAM=$(call uop_cache_ways,$*)" \
+		$(VERILATOR_CXX) \
 		rtl/tk_pkg.sv $(UOP_CACHE_TOP) $(abspath $(UOP_CACHE_CXX)) \
 		> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
