@@ -71,8 +71,13 @@ build/tk_harness --elf sw/loops/crc32.elf --commits build/sw/crc32.commits --uoc
 
 `.ci/run` installs what it needs and runs lint, test, elab and the mutants of
 the units whose tests pass (`make mutants-ci`), each mutant against its own
-named test. The time it took on a clean checkout with an empty HOME is under
-known issues.
+named test, and prints the time of each step. Every Verilator build compiles
+through ccache when it is installed, with the cache in `build/ccache`, so a
+mutant rebuilds only the C++ files that its line changes. CI does not rerun
+an equivalence proof of a surviving mutant whose recorded input digest still
+matches, and reruns it otherwise. `make mutants-equiv` reruns every proof and
+records the digests (see [dv/mutants/README.rst](dv/mutants/README.rst)). The
+time CI took on a clean checkout with an empty HOME is under known issues.
 The tools that run each step are listed in [tools/README.rst](tools/README.rst).
 
 The architectural instruction order comes from QEMU user mode, not Spike,
@@ -213,21 +218,35 @@ the clock.
   and fused without it, while each run matches the reference model, which
   suggests the two runs saw different block boundaries. Neither cause was
   found. Both are in `KNOWN_FAILING_RUNS`.
-- The mutant rows of the micro-op cache and the path controller (M23 to
-  M30) have not run, so neither unit is in the CI mutant step. M03 (fetch
-  target queue) and M06 (instruction cache) survive their named tests on the
-  final tree, after killing on earlier ones, and are waived with their
-  reasons in dv/mutants/waivers.tsv, the two waivers the rules allow.
-- CI misses its ten-minute aim. On a clean checkout with an empty HOME, on
-  8 cores with no other job, `.ci/run` spent about 14 minutes on lint and
-  `make test SEED=11` together, most of it in Verilator builds (the
-  top-level harness, seven parameter builds, four micro-op cache testbench
-  builds and the aligner testbench), and `make elab` a few seconds. The
-  mutant step builds a harness for every row: its 21 rows had all run after
-  28 minutes (every one killed but M03 and M06, now waived, and M05, M09
-  and M20, listed as equal to the design). The proofs of M05 and M20 passed
-  again, and that of M09 was still running when the measurement stopped, so
-  the whole `.ci/run` took more than 44 minutes.
+- The micro-op cache testbench does not build on the current tree. It
+  expects `fetch_t` of 154 bits and `window_t` of 433, and `tk_pkg` now gives
+  155 and 434, so `make test-uop-cache` fails at every size and `make test`
+  fails with it.
+- Mutant M27 (micro-op cache) survives and is neither proved nor waived. It
+  resets the read queue's entries to ones, which no read outside the queue
+  count can see, but the proof on its own module sees `pin_o` differ and a
+  proof on the whole cache did not finish. With the testbench failure above
+  this keeps the micro-op cache out of the CI mutant step. M03 (fetch target
+  queue) and M06 (instruction cache) survive their named tests and are
+  waived with their reasons in dv/mutants/waivers.tsv, the two waivers the
+  rules allow.
+- CI misses its ten-minute aim. On a clean clone of the branch with an empty
+  HOME (`env -i HOME=$(mktemp -d) PATH=$PATH CI=true .ci/run`, on 8 cores
+  shared with other jobs at a load average of 11 to 19), `.ci/run` printed
+  17 s for `make -k -j8 -O lint`, 936 s for `make -k test SEED=11` and 1 s
+  for `make elab`. `make test` alone is past ten minutes, and the micro-op
+  cache testbench, which did not build there, is not in that figure. The
+  time goes to the seven parameter harness builds of `make param-runs`,
+  each about 630 to 690 s of Verilator and C++ build at -O0 with two jobs,
+  all seven at once beside the top-level runs. The top-level harness took
+  146 s and the aligner testbench under a minute. Most top-level runs
+  finish in seconds, but the kernel, `ipc-` and `upc-` runs waited behind
+  the parameter builds, which held seven of the eight make job slots for
+  eleven minutes. In `make mutants-ci`
+  the baseline took 44 s and 21 of its 24 rows finished within about 9
+  minutes. Rows whose line removes a signal (M10, M11, M18, M22) recompile
+  the whole model on one core, which took about 9 minutes for M10 and
+  longer for the others, so the step did not finish while this was written.
 - Clock gates sit in front of the instruction cache data RAMs, the aligner
   and the decoder only. The micro-op cache data banks are not gated in
   legacy mode, although the architecture enables them only for build
