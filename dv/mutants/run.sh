@@ -11,6 +11,7 @@ out=${MUTANT_BUILD:-$root/${BUILD:-build}/mutants}
 limit=${MUTANT_TIMEOUT:-900}
 build_limit=${MUTANT_BUILD_TIMEOUT:-3600}
 jobs=${JOBS:-$(nproc)}
+build_jobs=${MUTANT_BUILD_JOBS:-2}
 seed=${SEED:-11}
 base=$out/base
 export MUTANT_BUILD=$out
@@ -214,7 +215,7 @@ prepare() {
   apply "$dir/$file" "$at" "$new"
   target=$(build_target "$test" "$dir")
   [[ -n $target ]] || { echo "error	make has no rule for $test"; return 1; }
-  timeout "$build_limit" make -C "$dir" --no-print-directory $target JOBS=1 >"$dir/build.log" 2>&1 || code=$?
+  timeout "$build_limit" make -C "$dir" --no-print-directory $target JOBS="$build_jobs" >"$dir/build.log" 2>&1 || code=$?
   if ((code == 124)); then
     echo "timeout	the build took more than $build_limit s"
     return 1

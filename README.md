@@ -245,8 +245,9 @@ the clock.
   eleven minutes. In `make mutants-ci`
   the baseline took 44 s and 21 of its 24 rows finished within about 9
   minutes. Rows whose line removes a signal (M10, M11, M18, M22) recompile
-  the whole model on one core, which took about 9 minutes for M10 and
-  longer for the others, so the step did not finish while this was written.
+  the whole model on one core, which took about 9 minutes for M10 and 10
+  for M11, and M18 and M22 had not finished when this was written. Each
+  row's build now gets two cores, which has not been timed in a full run.
 - Clock gates sit in front of the instruction cache data RAMs, the aligner
   and the decoder only. The micro-op cache data banks are not gated in
   legacy mode, although the architecture enables them only for build
