@@ -232,21 +232,21 @@ the clock.
   rules allow.
 - CI misses its ten-minute aim. On a clean clone of the branch with an empty
   HOME (`env -i HOME=$(mktemp -d) PATH=$PATH CI=true .ci/run`, on 8 cores
-  shared with other jobs at a load average of 11 to 19), `.ci/run` printed
-  17 s for `make -k -j8 -O lint`, 936 s for `make -k test SEED=11` and 1 s
-  for `make elab`. `make test` alone is past ten minutes, and the micro-op
+  shared with other jobs at a load average of 11 to 19), `.ci/run` took
+  1,691 s in all. It printed 17 s for `make -k -j8 -O lint`, 936 s for
+  `make -k test SEED=11`, 1 s for `make elab` and 733 s for
+  `make mutants-ci`, which passed (19 killed, 3 counted from recorded
+  proofs, 2 waived). `make test` alone is past ten minutes, and the micro-op
   cache testbench, which did not build there, is not in that figure. The
   time goes to the seven parameter harness builds of `make param-runs`,
   each about 630 to 690 s of Verilator and C++ build at -O0 with two jobs,
-  all seven at once beside the top-level runs. The top-level harness took
-  146 s and the aligner testbench under a minute. Most top-level runs
-  finish in seconds, but the kernel, `ipc-` and `upc-` runs waited behind
-  the parameter builds, which held seven of the eight make job slots for
-  eleven minutes. In `make mutants-ci`
-  the baseline took 44 s and 21 of its 24 rows finished within about 9
-  minutes. Rows whose line removes a signal (M10, M11, M18, M22) recompile
-  the whole model on one core, which took about 9 minutes for M10 and 10
-  for M11, and M18 and M22 had not finished when this was written. Each
+  all seven at once. The top-level harness took 146 s and the aligner
+  testbench under a minute. Most top-level runs finish in seconds, but the
+  kernel, `ipc-` and `upc-` runs waited behind the parameter builds, which
+  held seven of the eight make job slots for eleven minutes. In
+  `make mutants-ci` the baseline took 44 s and 21 of its 24 rows finished
+  within about 9 minutes. Rows whose line removes a signal (M10, M11, M18,
+  M22) recompile the whole model, 9 to 12 minutes each on one core. Each
   row's build now gets two cores, which has not been timed in a full run.
 - Clock gates sit in front of the instruction cache data RAMs, the aligner
   and the decoder only. The micro-op cache data banks are not gated in
