@@ -695,9 +695,10 @@ parity, and sends their eviction notices to the micro-op cache, which drops
 every entry that points at them. An outstanding miss to the same line is
 poisoned: its data is neither installed nor used, and the request is sent
 again after its two beats arrive. The snooped line is compared with the PA
-line of every block the FTQ retains, and a match resyncs. The ack is sent
-only when all of this is done. After the ack, no micro-op built from the old
-bytes is delivered.
+line of every block the FTQ retains, and a match resyncs. A retained block
+whose translation has not yet returned counts as a match, because its PA
+line is not known. The ack is sent only when all of this is done. After the
+ack, no micro-op built from the old bytes is delivered.
 
 A valid micro-op cache entry implies that its instruction cache line, and the
 line of a straddler's first halfword, are present. Replacement, parity
@@ -816,7 +817,7 @@ and has no effect. Reserved fields read as 0 and ignore writes. The C header
    * - 0x098
      - CNT_IC_DATA_READS
      - RO
-     - instruction cache data array reads for fetches
+     - instruction cache data bank reads for fetches
    * - 0x0A0
      - CNT_UOC_LOOKUPS
      - RO
@@ -948,7 +949,8 @@ path, and ``CNT_UOC_HITS`` those that hit and went to the micro-op cache.
 ``CNT_UOC_BUILDS`` counts entries that became valid. ``CNT_UOC_ABORTS``
 counts builds that captured a block and did not make an entry, a dropped
 duplicate included. ``CNT_IC_DATA_READS`` counts instruction cache data
-array reads made for fetches. ``STATUS`` [0] is set while the path controller
+bank reads made for fetches. A pair of blocks in one window is one read, and
+a pair in two banks is two. ``STATUS`` [0] is set while the path controller
 is in stream mode.
 
 Gating and wake
@@ -988,14 +990,20 @@ The simulation models of the RAM macros call the C function
 A return value of 0 or more flips that bit of the row permanently, which is
 how a testbench injects parity errors. The function is provided by the
 testbench. ``name`` is the hierarchical name of the macro model. The
-instruction cache names its arrays ``g_way[N]`` with ``u_tag`` and ``u_data``
-below them. A tag row holds the tag in bits 29 to 0 and its parity bit
-above. The macros that make up one data row share its row number, and one
-flipped bit in a byte and its parity bit is always caught. The micro-op cache data banks
+instruction cache names its arrays ``g_way[N].g_bank[B].u_tag`` and
+``g_way[N].g_bank[B].u_data``, so a name gives the way, the bank and the
+array. Tag bank B holds the sets whose bit 0 is B, and set S sits in row
+S / 2 of bank S mod 2. Data bank B holds the 32-byte halves of the lines
+whose PA bit 5 is B, and set S sits in row S of each data bank. A tag row
+holds the tag in bits 29 to 0 and its parity bit in bit 30. The bits above
+are written as zeros and never checked, so a flip there is never seen. The
+macros that make up one data row share its row number, and one flipped bit
+in a byte and its parity bit is always caught. The micro-op cache data banks
 carry no parity, so upsets are injected only into the instruction cache's
 arrays.
 
 The top level also has outputs named ``mon_*_o`` that exist only in
 simulation (they are left out when ``SYNTHESIS`` is defined). They show the
-path controller's sends, the instruction cache's I1 and the gating and
+path controller's sends, the instruction cache's I1 (``mon_fetch_pair_o``
+when it takes the next block as the second of a pair) and the gating and
 watchdog state to a testbench, and are not part of this specification.

@@ -31,14 +31,16 @@ Units
      - 32 blocks, translation, breakpoint masks, in-order issue from two
        presentation registers, retention, release, resync PC, snoop compare
    * - ``tk_icache``
-     - tags and data per way behind ``tk_ram_1p``, valid bits, pseudo-LRU and
-       way predictor in flops, replay, parity, miss and fill, snoop, fence.i
+     - two blocks per cycle, tags and data in banks behind ``tk_ram_1p``,
+       valid bits, pseudo-LRU and way predictor in flops, redo queue, parity,
+       miss and fill, snoop, fence.i
    * - ``tk_aligner``
-     - fetch buffer on credit, boundary prefix, straddler carry, fusion
-       pairing, groups of up to five slots
+     - fetch buffer on credit, two windows per cycle, boundary prefix,
+       straddler carry, fusion pairing, instruction queue, groups of up to
+       five slots across blocks
    * - ``tk_decoder``
      - expansion, RV64GC decode, pair merge, nop elimination, up to four
-       micro-ops per cycle
+       micro-ops and five block done reports per cycle
    * - ``tk_path_ctrl``
      - U1 path choice, carry handoff, legacy issue queue, write order,
        build write slot
@@ -148,6 +150,209 @@ The instruction cache sends the snooped line to the FTQ for one cycle. The
 FTQ answers in the next cycle and, on a hit, resyncs in that same cycle. The
 cache acks the snoop after the answer.
 
+Instruction cache
+-----------------
+
+The cache is 4 ways of 256 sets of 64-byte lines. Each way's tags sit in two
+banks by set parity and its data in two banks by the half-line bit, so two
+blocks can be read in one cycle when they do not meet in a bank. Valid bits,
+pseudo-LRU trees and the way predictor sit in flops and are read for two
+sets per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - banks per way
+     - rows
+     - row contents
+     - macro
+   * - tag
+     - 2, by set bit 0
+     - 128, row set / 2
+     - 30-bit tag, parity bit, padding to 64 bits
+     - ``fakeram7_128x64``
+   * - data
+     - 2, by PA bit 5
+     - 256, row set
+     - 32-byte window, one parity bit per byte
+     - ``fakeram7_256x256`` and ``fakeram7_256x32``
+
+The tag banks hold 3,968 bits each, under the wrapper's flop threshold, so
+their words are padded to the macro width to keep them in macros. In the
+layout the RAMs are named ``g_way[N].g_bank[B].u_tag`` and
+``g_way[N].g_bank[B].u_data``.
+
+I1 and pairs
+~~~~~~~~~~~~
+
+I1 takes slot 0 of the legacy issue queue, or both slots when slot 1 is
+offered, two credits are free and no fill write or snoop takes the cycle. A
+pair reads the tag bank of each block's set in all 4 ways and the data bank
+of each block's window in the predicted way of its set. Blocks in one line
+share the tag read, and blocks in one window share the data row. Otherwise
+the two sets differ in parity and the two windows in bank, so each bank is
+asked for one row at most. The data-read event counts the data banks read in
+the cycle.
+
+A fill write or a snoop's tag read takes the whole I1 slot. The snoop reads
+only the tag bank of its own set.
+
+I2 outcomes
+~~~~~~~~~~~
+
+Each block of a pair is compared on its own. A block is delivered when its
+predicted way holds its line with good tag and data parity and no other
+valid way of its set fails tag parity. Otherwise the oldest block that is
+not delivered acts:
+
+- When another way holds the line with good parity, or the predicted way
+  hit beside a failing way, the block is read again in that way (a replay)
+  and the predictor is trained.
+- Otherwise it misses. Every failing way and the victim are invalidated
+  with one eviction notice for the block's set, and ERRINFO names the line.
+
+The acting block, every younger block at I2 and the blocks at I1 in the same
+cycle go to the redo queue, ahead of any queued blocks. So a pair whose
+older block fails is read again whole, and a pair whose younger block alone
+fails still delivers the older one. Queued blocks are read one per cycle,
+the acting block in its replay way, and new blocks wait until the queue is
+empty. The queue holds at most the blocks of I1 and I2 (4), because nothing
+new enters while it is not empty.
+
+Only one miss is outstanding. A block that misses while the miss unit is
+busy waits at the head of the queue until it is free, so a pair that misses
+in two lines starts the older miss first. When the older block of a pair
+misses and the younger lies in the same line, both ride on the fill and
+both windows leave with the last beat. After a fill error only the older
+block gets its fault window, and the queue is emptied.
+
+Windows leave one cycle after I2, or with the last beat, oldest in slot 0.
+Slot 1's previous-line pointer is taken from slot 0 of the same cycle.
+
+Aligner
+-------
+
+The aligner turns windows into decode groups in two stages. Stage P marks
+the instructions of up to two windows and writes them into the instruction
+queue, and stage X forms the next group from the head of that queue. The
+fetch buffer in front of P holds every window the cache holds a credit for
+(``FETCH_BUF_DEPTH``), so the cache never waits on a ready.
+
+.. code-block:: text
+
+   window[0..1] ─► fetch buffer ─► P: boundaries, carry select, ranks ─► instruction queue ─► X: group ─► slots
+                   (ring, bypass)     (window 0, window 1 x 2 carries)     (16 slot_t flops)
+
+Fetch buffer
+~~~~~~~~~~~~
+
+The buffer is a ring that takes up to two windows and gives up to two per
+cycle. When it holds fewer than two, arriving windows go straight to P in the
+same cycle. The bypass selects come from flops of their own (empty, one
+entry) rather than from a compare on the count, because they sit in front
+of the whole window. A window's credit returns in the cycle after P retires
+it, one bit per window. Two credits can come back in one cycle even when the
+cache sends one window per cycle, because two buffered windows can retire
+together.
+
+Stage P
+~~~~~~~
+
+P looks at the two oldest windows. Each block's instruction starts are found
+from its start halfword by a four-level prefix over the halfwords (every
+halfword maps "the halfword before me starts an instruction" to "I start
+one"), and a second prefix counts the marked positions to give each
+instruction its rank in the block. Every halfword is also expanded and
+checked against its successor as if it started an instruction, so the
+fusion check runs beside the prefix and only its final AND waits for it.
+
+The second window's boundaries are computed for both carry-in values, and
+the first window's result selects one:
+
+- A second window that follows the first carries a halfword only when the
+  first block is not taken and ends on the first halfword of a 32-bit
+  instruction. The straddler between the two windows of a pair is therefore
+  found in the pair's own cycle.
+- A second window with ``after_uoc`` takes the handed-over halfword, as the
+  first window does.
+- A taken block never dangles, so its target never sees a carry, even when
+  the target lies in the same window (a tight loop whose window ends on a
+  dangling first half after the loop).
+
+P writes a window whole or not at all. The free space it compares against
+includes the entries X takes in the same cycle. The second window is written
+only beside the first and only when both fit, and a window that does not fit
+becomes the first window of the next cycle, with its carry held in a flop. A
+window gives 1 to 16 entries, so a full window always fits the empty queue.
+
+After a fault entry is written, P drops every window without a write until
+the flush, and still returns their credits.
+
+Instruction queue
+~~~~~~~~~~~~~~~~~
+
+The queue holds ``INST_QUEUE_DEPTH`` ``slot_t`` entries in flops, with binary
+head and tail pointers and a count. Entry e takes the marked position whose
+rank is the entry's offset from the tail. Offsets at or past the first
+window's count take the second window's position whose rank is the offset
+less that count. The write is a compare per entry and position followed by
+an AND-OR, so there is no serial chain across the halfwords.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry kind
+     - written for
+   * - instruction
+     - a whole instruction of the block, or the straddler at position 0
+   * - fault
+     - a block with a translation fault or fill error, as its only entry
+   * - partial
+     - the instruction a taken block ends inside
+   * - empty
+     - a block that owns no instruction, as its only entry
+
+Every entry carries the block's sequence number and ``last`` on the block's
+final entry.
+
+Stage X
+~~~~~~~
+
+X reads five entries from the head and forms a group, which the slot register
+holds until the decoder takes it:
+
+- The first four entries are decode slots, whatever blocks they belong to.
+- The group stops before a block whose sequence number does not follow the
+  block before it. The block in between went to the micro-op cache, and the
+  write order must take it between the two.
+- The fifth entry is used only for the second half of a pair that starts in
+  the fourth.
+
+A group ends at most four blocks, because the fourth slot of a five-slot
+group starts a pair and never ends a block. With the decoder always ready,
+the unit testbench measures 4.0 instructions per cycle on straight-line
+32-bit code and on loops of 6 and 1 and of 2, 3 and 3 instruction blocks sent
+as pairs.
+
+The longest path is in P: the bypass select, the boundary prefix, the rank
+count, the space compare and the entry select. X's path is the head select,
+one sequence compare per slot and the group size.
+
+Decoder
+-------
+
+D1 expands and decodes the five slots, and D2 merges pairs, eliminates nops
+and packs up to four micro-ops. The running count of eliminated nops walks
+the group in slot order, clears at every block end and carries into the next
+group.
+
+The decoder reports every block that ends in the group on ``done_valid`` and
+``done_seq``, contiguous from report 0 and oldest first. Report k is the k-th
+slot with ``last`` set, so an empty block or a fault ends its block like any
+other slot. Four reports are the most a group can use, and ``DONE_WIDTH``
+gives five.
+
 Micro-op cache path
 -------------------
 
@@ -179,7 +384,16 @@ decided in order with the mode left by the block before it.
 - In legacy mode an eligible block that is not sequential (a taken target or
   the first block after a flush) is probed. A hit sends it to the micro-op
   cache and sets stream mode. Every other block goes to the legacy path.
-- When block 0 goes to the legacy path, block 1 waits for the next cycle.
+- When block 0 goes to the legacy path, block 1 goes with it unless it is
+  eligible and not sequential. Such a block owes a probe, so it waits and is
+  probed as block 0 in the next cycle. A taken target is therefore never
+  fetched inside a pair without having been looked up.
+
+Up to two blocks per cycle enter the legacy issue queue, which has four
+entries. Its room is judged from the registered queue, so no I1 take reaches
+the FTQ slots in the same cycle, and four entries let a pair enter while a
+pair leaves. While the watchdog forces legacy mode, U1 sends one block per
+cycle, because the watchdog counts ``FORCE`` by cycles with a legacy send.
 
 Block 0's carry-in is the carry-out of the last block sent to the micro-op
 cache when block 0 is sequential and stream mode holds, and 0 otherwise.
@@ -190,6 +404,19 @@ and icache pointer when it has one (``uoc_carry``). The aligner takes that
 halfword as its carry. The dangling halfword is held in the tag flops beside
 the carry-out flag, not in the data line, so that U1 hands it over in the
 same cycle without waiting for a data read.
+
+U1's carry register holds the halfword, its icache pointer, the ASID of the
+block that left it and a not-to-build bit. The entry that left the halfword
+can be invalidated, and its icache way refilled with another line, before
+the next block reaches U1. That block would then be built with a pointer to
+the wrong line, and a later snoop of the halfword's line would miss its
+entry. So the bit is set by every eviction notice that names the pointer's
+set and way, by fence.i and by every sfence.vma of the carry's ASID or of
+all ASIDs, and it is cleared only when a new hit loads the register. A block
+that takes the halfword from the register passes the bit to its in-flight
+row as the not-to-build mark (``legacy_stale``). Invalidations in the cycle
+the block is sent reach its row through the build's own compare. A block 1
+that takes block 0's halfword in the cycle of the hit needs no bit.
 
 A build's write slot is granted in a cycle in which U1 takes no block. U1
 grants at once when it has nothing to take, and otherwise after the request
@@ -206,8 +433,9 @@ Write order
 U1 records the path of every block by sequence number. The controller keeps
 the sequence number of the oldest unwritten block and accepts a group only
 from the path that owns it. A group is a set of micro-ops with the number of
-blocks that end in it. The decoder's group ends at most two blocks and the
-packer's at most six. The aligner never puts blocks whose sequence numbers
+blocks that end in it. The decoder's group ends up to ``DONE_WIDTH`` (five)
+blocks and the packer's up to six. The controller advances the oldest
+unwritten block by the number of reports. The aligner never puts blocks whose sequence numbers
 are not consecutive into one group, and neither does the packer, so a group
 never spans a block of the other path. A group with no micro-op (an empty
 block) is accepted without a write. After a flush the oldest unwritten block
@@ -244,10 +472,11 @@ Micro-op cache
 Build
 ~~~~~
 
-U1 reports every block it sends to the legacy path. The build keeps one row
-per FTQ index (the *in-flight table*) with the block's key, taken flag,
-ASID, pointers, dangling-halfword candidate and a not-to-build mark. The
-instruction cache's window output fills in the pointers and halfword 15. An
+U1 reports every block it sends to the legacy path, up to two per cycle. The
+build keeps one row per FTQ index (the *in-flight table*) with the block's
+key, taken flag, ASID, pointers, dangling-halfword candidate and a
+not-to-build mark. The instruction cache's windows, up to two per cycle,
+fill in the pointers and halfword 15 of their rows. An
 eviction notice marks every row whose pointers it names, and sfence.vma
 every row of its ASID. Because a window leaves the instruction cache one
 cycle after its I2, the window is also compared with the notice of the cycle
@@ -258,7 +487,12 @@ A block is a build candidate when ``UOC_EN`` is set, its reuse filter bit was
 set when U1 sent it (or ``FILTER_EN`` is clear), it is not legacy-only, it has
 no fault and builds are not stopped by sfence.vma. The build buffer captures
 the micro-ops of one candidate block as the queue accepts them, from its first
-micro-op to the decoder's done report. Its carry-in is taken from the first
+micro-op to the decoder's done report. A decoder group can hold the tail of
+one block, several short blocks and the head of another. The build starts
+only on the first candidate that begins in the group (by slot, then the first
+block with no micro-op) and takes only micro-ops of that block's sequence
+number, so the other blocks of the group are not built and no line mixes two
+blocks. Its carry-in is taken from the first
 micro-op's PC (a straddler lies in the previous window). Its carry-out is set
 when the block is not taken and its micro-ops stop at halfword 14, or it has
 none and ends at halfword 15.

@@ -249,7 +249,10 @@ other than ``fuse`` and ``pages`` are in ``uoc.S``.
    * - ``uoc_sfence_build``
      - sfence.vma for ASID 5 while its first iterations are being built,
        with a new page of other immediates, so a hit on an old entry is a
-       mismatch; ASID 7 must hit on its first block after each sfence.vma
+       mismatch; ASID 7 must hit on its first block after each sfence.vma.
+       Only ASID 5 is mispredicted, because the blocks that a mispredicted
+       ASID 7 iteration leaves in its window can take the window's three
+       ways and evict the entry that is checked
    * - ``uoc_xlate_key``
      - the same VA in ASID 0, translated to a changed copy of its page and
        untranslated, alternating; both must come from the cache and neither
@@ -288,6 +291,85 @@ other than ``fuse`` and ``pages`` are in ``uoc.S``.
 
 Rename is held from the snoop request to its ack in the snoop tests with new
 bytes, so that every micro-op taken after the ack must carry the new bytes.
+
+Directed tests of the two-block fetch
+-------------------------------------
+
+These run the program ``pairs.S`` with the micro-op cache off, except
+``pair_rotated_loop`` and ``uoc_stale_carry``. Each case is a loop placed
+with ``.org`` so that its blocks fall where the pair rule puts them (one PA
+line, or opposite PA bits 6 and 5), and the harness maps VA to PA keeping
+the page offset. A monitor reads ``mon_fetch_o``, ``mon_fetch_seq_o`` and
+``mon_fetch_pair_o`` before each clock edge and fails the run on:
+
+- a pair that is not two consecutive blocks, holds a block whose translation
+  faults, or lies in two lines that share a set parity or a data bank;
+- a block taken into I1 and delivered from the micro-op cache;
+- a block that delivers more micro-ops than the model gives it.
+
+A run without the pair port, or in which a wanted pair entered I1 fewer
+than three times, fails, since a case that never paired proves nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``pair_window``
+     - two blocks of one window (a forward jump inside it); such a pair is
+       one bank read, so at most one data row may be read in its I1 cycle
+   * - ``pair_line_halves``
+     - the two windows of one line
+   * - ``pair_line_cross``
+     - a fall-through from the upper window of one line into the next line,
+       and a jump between two lower windows of the same set parity that must
+       never pair
+   * - ``pair_page_cross``
+     - a fall-through across a 4 KiB page in ASID 1, whose two pages are not
+       neighbours in PA
+   * - ``pair_replay_older``, ``pair_replay_younger``
+     - a pair whose older (younger) block's set also holds two other lines of
+       the loop, so its way prediction is always wrong
+   * - ``pair_double_miss``
+     - both lines of a pair snooped out while rename holds the commit point
+       in the fifteen windows ahead, and for 100 cycles after the acks; the
+       older line must reach L2 first, and the pair must enter I1 with both
+       lines absent at least once
+   * - ``pair_parity_younger``
+     - one flipped bit in the younger block's data row (bank PA bit 5, row
+       set) of every way read within eight cycles of the pair entering I1,
+       eight times, since the first read may be of a mispredicted way; the
+       parity counter, ERRINFO and a refetch of the line must follow
+   * - ``pair_snoop``
+     - a snoop with new bytes of the older or the younger line, sent 0 to 2
+       cycles after the pair enters I1; it must resync before its ack
+   * - ``pair_fence_i``
+     - a fence.i over new bytes 0 to 2 cycles after a pair enters I1
+   * - ``pair_redirect``
+     - a redirect 1 to 12 cycles after a pair enters I1, three times at each
+       offset, with planted mispredictions besides
+   * - ``pair_straddle``
+     - a straddler between the windows of a pair, in one line and across a
+       line
+   * - ``pair_empty_block``
+     - a block ``[15..15]`` as the younger and as the older block of a pair
+   * - ``pair_tight_loop``
+     - the tight loop of R15, ``[0..9]`` taken to halfword 0 of its own
+       window above a dangling first halfword at halfword 15, paired with
+       itself
+   * - ``pair_rotated_loop``
+     - the rotated loop of R16 with the cache on, entered through its jump;
+       at least 90% of its micro-ops must come from the cache (the filter
+       needs two legacy fetches per block, against some two thousand
+       iterations), and no block may be delivered twice
+   * - ``uoc_stale_carry``
+     - design review C1, cache on and FILTER_EN clear: a cache hit that
+       leaves a dangling halfword, whose next block waits in front of U1 on
+       a held ITLB lookup while a snoop of another line of the set meets an
+       upset tag in every way and so drops the hit's line; the next block
+       then goes to the legacy path and must not be built from the stale
+       pointer (``inclusion_a``, ``stale_carry_never_built_a``), and every
+       other round snoops the hit's line with a new straddler
 
 Control settings
 ----------------
@@ -340,7 +422,18 @@ checked for it.
        redirect or a resync from a snoop of another retained line flushes
        the front end. The predictor then pauses 100 cycles, and ring_x must
        hit on its next fetch because a complete build survives a flush.
-       Sixteen rounds, half of each
+       Sixteen rounds, half of each (see below)
+
+The build buffer holds one block, and a block that passes while another
+block's build waits for its slot is not built. In ``uoc_flush_build`` the
+snoop of ring_x's line used to come while ring_x was being delivered, and
+its resync restarted the predictor inside ring_x. The rest of ring_x then
+came as a block of another key, which was built in its place, and its build
+was still waiting when the next whole ring_x passed, so that ring_x was
+never built before the flush. The test therefore holds the predictor and
+lets the front end drain before each snoop of ring_x's line, so that the
+resync restarts on a block boundary, and it arms the flush only when
+ring_x's first and last micro-ops came from one legacy block.
 
 Gating, wake and watchdog
 -------------------------
@@ -385,17 +478,36 @@ a gated path.
        equal the trips seen, no block may hit while forced, forced legacy
        mode must last exactly FORCE legacy blocks after the trip's resync,
        and a hit must follow it
+   * - ``power_wdog_redirect``
+     - the ``power_watchdog`` setting, with rename redirecting to the oldest
+       instruction not taken in the cycle of one trip in three and in the
+       cycle after the next. The redirect cancels the trip's resync request,
+       so no resync may come after it within LIMIT cycles of the trip, while
+       the third trip must resync. CNT_WDOG_TRIPS must count every trip, and
+       the FORCE blocks after a redirect must go to the legacy path. Snoops
+       wait while a trip is checked, and a trip that meets an open snoop is
+       not checked
    * - ``power_gating_stream``
      - the loop kernel of ``power.S`` run twice from reset with the same
-       trace and seed, with GATE_EN set and clear: the correct-path streams
-       must be equal, CNT_GATED_CYCLES above 0 in the first run and 0 in the
-       second
+       trace and seed, with GATE_EN set and clear: the blocks taken and the
+       correct-path streams must be equal, CNT_GATED_CYCLES above 0 in the
+       first run and 0 in the second. Rename stalls vary the timing, but
+       nothing is mispredicted (see below)
    * - ``power_registers``
      - POWER and WDOG read at their defaults, written with reserved bits set
        and read back, a write to STATUS refused; then every 17th cycle a
        STATUS read while the loop runs with exits that trip the watchdog.
        Its gated and forced bits must equal the monitor's in the cycle the
        read was taken, and each of the three fields must be seen set
+
+The stream is a function of the blocks taken, so ``power_gating_stream``
+compares two runs only when they take the same blocks. Planted
+mispredictions are drawn from the random stream that also paces rename, L2
+and the ITLB, so once gating shifts the timing the two runs plant different
+ones. A misprediction that ends a block between a lui and its addi
+legitimately delivers the two unfused, and rename's redirect then starts a
+block at the addi. Each run still matched the model. The test therefore
+plants none and checks that both runs took the same blocks.
 
 Every run also checks the watchdog from the ports. A trip needs LIMIT
 cycles in which rename is ready and takes nothing, so the harness counts

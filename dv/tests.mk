@@ -125,7 +125,12 @@ DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_bound
 	uoc_snoop_cached:uoc uoc_evict_parity:uoc uoc_force_legacy:control uoc_enable_toggle:control \
 	uoc_filter_on:control uoc_filter_off:control uoc_filter_interval:control uoc_flush_build:control
 
-DIRECTED_TESTS += power_miss_bound:power power_long_streak:power power_fill_sleep:power power_watchdog:power power_gating_stream:power power_registers:power
+DIRECTED_TESTS += power_miss_bound:power power_long_streak:power power_fill_sleep:power power_watchdog:power power_wdog_redirect:power power_gating_stream:power power_registers:power
+DIRECTED_TESTS += uoc_stale_carry:pairs
+DIRECTED_TESTS += pair_window:pairs pair_line_halves:pairs pair_line_cross:pairs pair_page_cross:pairs \
+	pair_replay_older:pairs pair_replay_younger:pairs pair_double_miss:pairs pair_parity_younger:pairs \
+	pair_snoop:pairs pair_fence_i:pairs pair_redirect:pairs pair_straddle:pairs pair_empty_block:pairs \
+	pair_tight_loop:pairs pair_rotated_loop:pairs
 directed_name = $(word 1,$(subst :, ,$(1)))
 directed_program = $(HARNESS_CASES)/$(word 2,$(subst :, ,$(1))).elf
 $(foreach test,$(DIRECTED_TESTS),$(eval $(call harness_run,test-$(call directed_name,$(test)),\
@@ -140,7 +145,7 @@ param-runs: $(PARAM_STATUS)
 # failure is printed and counted apart, and does not fail the target. A pass
 # is printed as well, so that a mended fault is seen and the run taken off
 # this list.
-KNOWN_FAILING_RUNS := test-uoc_flush_build test-power_gating_stream
+KNOWN_FAILING_RUNS :=
 
 # The runs go through a second make so that they use JOBS cores even when
 # the test target itself runs serially. The parameter builds stay out of

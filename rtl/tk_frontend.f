@@ -9,9 +9,14 @@ tk_icache_arrays.sv
 tk_icache_state.sv
 tk_icache_miss.sv
 tk_icache_snoop.sv
+tk_icache_lookup.sv
+tk_icache_redo.sv
+tk_icache_window.sv
+tk_icache_fence.sv
 tk_icache.sv
 tk_aligner_fetch_buffer.sv
 tk_aligner_boundary.sv
+tk_aligner_inst_queue.sv
 tk_aligner.sv
 tk_decode_slot.sv
 tk_decoder.sv

@@ -593,8 +593,17 @@ int way_of(const std::string& name) {
   return at == std::string::npos ? -1 : std::atoi(name.c_str() + at + 6);
 }
 
-// Bits 0 to 29 hold the tag in every layout of a 32-bit tag row, so an upset
-// there is always seen by the parity check.
+int bank_of(const std::string& name) {
+  size_t at = name.find("g_bank[");
+  return at == std::string::npos ? -1 : std::atoi(name.c_str() + at + 7);
+}
+
+// A tag bank holds the sets of one parity at row set / 2. A data bank holds
+// one half of every line at row set.
+int set_of(const std::string& name, int row) { return is_tag_array(name) ? row * 2 + bank_of(name) : row; }
+
+// Bits 0 to 29 of a tag row hold the tag, so an upset there is always seen
+// by the parity check.
 constexpr int kTagBits = 30;
 
 void parity(Bench& bench, bool data) {
@@ -606,6 +615,7 @@ void parity(Bench& bench, bool data) {
     std::string name;
     int row;
     int way;
+    int set;
   };
   auto upsets = std::make_shared<std::vector<Upset>>();
   auto cycle = std::make_shared<uint64_t>(0);
@@ -624,12 +634,15 @@ void parity(Bench& bench, bool data) {
     if (*cycle == 0) *cycle = bench.now();
     int way = way_of(text);
 
-    // Every way of the set read in one cycle gets one flip in its tag.
+    // Every way of the first set read in one cycle gets one flip in its tag.
+    // A pair reads two sets in tag banks of opposite parity, and only the
+    // first is upset, so that the block that reads it sees every way fail.
     if (!data) {
       if (bench.now() != *cycle) return -1;
+      if (!upsets->empty() && set_of(text, row) != upsets->front().set) return -1;
       for (const Upset& upset : *upsets)
         if (upset.way == way) return -1;
-      upsets->push_back({text, row, way});
+      upsets->push_back({text, row, way, set_of(text, row)});
       return int(bench.random.range(0, kTagBits - 1));
     }
 
@@ -640,11 +653,12 @@ void parity(Bench& bench, bool data) {
     if (!upsets->empty()) return -1;
     if (!target->name.empty()) {
       if (text != target->name || row != target->row) return -1;
-      upsets->push_back({text, row, way});
+      upsets->push_back({text, row, way, set_of(text, row)});
       return target->bits;
     }
     if (bench.now() == *cycle) {
-      if (row_macros->empty() || (way == way_of(row_macros->front().name) && row == row_macros->front().row))
+      if (row_macros->empty() || (way == way_of(row_macros->front().name) &&
+                                  bank_of(text) == bank_of(row_macros->front().name) && row == row_macros->front().row))
         row_macros->push_back({text, row, width});
       return -1;
     }
@@ -683,7 +697,7 @@ void parity(Bench& bench, bool data) {
   unsigned way = unsigned((info >> 2) & 3);
   bool matches = false;
   for (const Upset& upset : *upsets)
-    if (upset.way == int(way) && (data || uint64_t(upset.row) == (line & 255))) matches = true;
+    if (upset.way == int(way) && (data || uint64_t(upset.set) == (line & 255))) matches = true;
   if (!matches)
     bench.fail("ERRINFO way " + std::to_string(way) + " line " + hex(line) + " matches no upset (first in " +
                upsets->front().name + " row " + std::to_string(upsets->front().row) + ")");
@@ -759,7 +773,7 @@ void queued_snoops(Bench& bench, const char* name, bool tag_upset) {
         restore->erase(pending);
         return bit;
       }
-      if (*snoop_set != row || bench.now() < *accepted) return -1;
+      if (*snoop_set != set_of(text, row) || bench.now() < *accepted) return -1;
       if (*flip_cycle == 0 || *flip_cycle < *accepted) *flip_cycle = bench.now();
       if (bench.now() != *flip_cycle) return -1;
       (*restore)[key] = 0;
@@ -1570,6 +1584,10 @@ void uoc_xlate_key(Bench& bench) {
 // page and an sfence.vma for ASID 5 alone. The new page has other
 // immediates, so a hit on an entry from the old page is a mismatch. ASID 7
 // must still hit on its first block after the sfence.vma.
+// A mispredicted ASID 7 iteration leaves blocks of other keys in ASID 7's
+// window, and the window's three ways may then evict the checked entry, as
+// replacement may. Planted mispredictions are therefore kept to ASID 5, so
+// that a miss of ASID 7 can only come from the sfence.vma.
 void uoc_sfence_build(Bench& bench) {
   need_cache(bench);
   const unsigned kRounds = 8;
@@ -1601,12 +1619,14 @@ void uoc_sfence_build(Bench& bench) {
     program.write(kVpn << 12, bytes);
     return program;
   };
-  auto switch_to = [](uint16_t asid, const char* name) {
+  const double kMispredict = 0.03;
+  auto switch_to = [kMispredict](uint16_t asid, const char* name) {
     Special special;
     special.set_context = true;
     special.context.asid = asid;
     special.context.xlate = true;
     special.name = name;
+    special.action = [asid, kMispredict](Bench& b) { b.options.mispredict = asid == 7 ? 0 : kMispredict; };
     return special;
   };
 
@@ -1624,7 +1644,8 @@ void uoc_sfence_build(Bench& bench) {
     walk(trace, view(current), (kVpn << 12) | (five & 0xfff), placement.range(8, 120), choose);
     uint64_t next = current == five_page ? kNewPage : five_page;
     Special remap = switch_to(5, "new page and sfence.vma for ASID 5");
-    remap.action = [mapping, next, check_seven, sfences](Bench& b) {
+    remap.action = [mapping, next, check_seven, sfences, kMispredict](Bench& b) {
+      b.options.mispredict = kMispredict;
       *mapping = next;
       b.request_sfence(false, 5, [check_seven, sfences] {
         *check_seven = true;
@@ -1638,7 +1659,7 @@ void uoc_sfence_build(Bench& bench) {
   }
   walk(trace, view(seven_page), (kVpn << 12) | (seven & 0xfff), 100, choose);
   bench.use_trace(trace);
-  bench.options.mispredict = 0.03;
+  bench.options.mispredict = kMispredict;
   bench.options.rename_stall = 0.2;
 
   unsigned seven_hits = 0, seven_checks = 0, five_cached = 0;
@@ -1863,7 +1884,7 @@ void uoc_snoop_cached(Bench& bench) {
       restore->erase(pending);
       return 0;
     }
-    if (*snoop_set != row || bench.now() < *accepted) return -1;
+    if (*snoop_set != set_of(text, row) || bench.now() < *accepted) return -1;
     if (*flip_cycle < *accepted) *flip_cycle = bench.now();
     if (bench.now() != *flip_cycle) return -1;
     (*restore)[key] = 0;
@@ -1964,7 +1985,7 @@ void uoc_evict_parity(Bench& bench) {
     }
   };
   bench.upset_hook = [&bench, state, line](const char* name_in, int row, int) {
-    if (state->step != Step::kUpset || !is_tag_array(name_in) || row != int(line & 255)) return -1;
+    if (state->step != Step::kUpset || !is_tag_array(name_in) || set_of(name_in, row) != int(line & 255)) return -1;
     if (state->upset_cycle == 0) state->upset_cycle = bench.now();
     if (bench.now() != state->upset_cycle) return -1;
     state->upsets++;
@@ -2072,6 +2093,7 @@ const Test kTests[] = {
     {"power_long_streak", power_long_streak},
     {"power_fill_sleep", power_fill_sleep},
     {"power_watchdog", power_watchdog},
+    {"power_wdog_redirect", power_wdog_redirect},
     {"power_gating_stream", power_gating_stream},
     {"power_registers", power_registers},
     {"uoc_force_legacy", uoc_force_legacy},

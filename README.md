@@ -142,11 +142,10 @@ timer saturated in the longest).
 testbench (29 tests), the micro-op cache testbench (43 tests at 32x8, 8x4,
 64x8 and 4x2 sets by ways) and 103 top-level runs, which include seven
 parameter builds (micro-op cache 8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue
-24). On the final tree 101 runs pass and two fail on known issues
-(`test-uoc_flush_build`, `test-power_gating_stream`). `make lint` and
-`make elab` pass. `make model` checks the two protocol models (1,677,030 and
-811,861 states, both under a minute), and was not rerun this time because
-neither model changed. The mutant results are in
+24). On the final tree all 103 top-level runs pass, and no run is listed as
+failing on a known issue. `make lint` and `make elab` pass. `make model`
+checks the two protocol models (1,677,030 and 811,861 states, both under a
+minute), and was not rerun this time because neither model changed. The mutant results are in
 [dv/mutants/README.rst](dv/mutants/README.rst).
 
 ### Synthesis
@@ -183,18 +182,14 @@ the clock.
   and in legacy mode only taken targets are looked up, so the blocks after a
   block that is not cached stay on the legacy path until the next taken
   branch. Micro-ops per cycle miss 5.5 on the kernels marked above.
-- A snoop may leave old bytes in flight. On earlier trees
-  `test-uoc_straddle_snoop` delivered a straddler with its old first halfword
-  after the ack. It passes on the final tree at seeds 3, 6 and 11, but its
-  cause was never found. A design review found a second hole: a notice that
-  evicts the line of a cached block's dangling halfword between that block's
-  lookup and the next block's U1 is seen by nobody, so the next block can be
-  built with a stale previous-line pointer (doc/design_review.rst, C1). Both
-  are data corruption, and neither is fixed.
-- On an earlier tree `test-uoc_sfence_build` missed an entry of another ASID
-  after an sfence.vma in 1 of 8 rounds (the stream stayed correct). It passes
-  on the final tree at seed 11, and the cause was not found.
-  `KNOWN_FAILING_RUNS` in dv/tests.mk lists runs that fail on a known issue,
+- A notice that evicts the line of a cached block's dangling halfword
+  between that block's lookup and the next block's U1 is seen by nobody, so
+  the next block can be built with a stale previous-line pointer
+  (doc/design_review.rst, C1). This is data corruption and is not fixed.
+- `test-decode_sweep` takes about 13 seconds alone, but it once exceeded the
+  120-second run timeout while seven parameter builds and other jobs loaded
+  the machine.
+- `KNOWN_FAILING_RUNS` in dv/tests.mk lists runs that fail on a known issue,
   so that their failure is printed without failing `make test`. It is empty
   now.
 - The micro-op cache data banks carry no parity, so an upset there is
@@ -210,34 +205,25 @@ the clock.
   per cycle (paired icache reads, a two-window aligner, decode groups across
   any number of blocks, design review R13 to R16) is not built, and legacy
   instructions per cycle miss 3.6 on collatz (3.29) and matmul (3.58).
-- `test-uoc_flush_build` (a block must hit after a resync that follows its
-  complete build) and `test-power_gating_stream` (gating on and off must give
-  the same stream) passed on the trees they were written on and fail on the
-  final one, after the packer grew to 30 entries and the FTQ refill moved to
-  flops. In the gating run a lui/addi pair is delivered unfused with gating
-  and fused without it, while each run matches the reference model, which
-  suggests the two runs saw different block boundaries. Neither cause was
-  found. Both are in `KNOWN_FAILING_RUNS`.
-- The micro-op cache testbench does not build on the current tree. It
-  expects `fetch_t` of 154 bits and `window_t` of 433, and `tk_pkg` now gives
-  155 and 434, so `make test-uop-cache` fails at every size and `make test`
-  fails with it.
 - Mutant M27 (micro-op cache) survives and is neither proved nor waived. It
   resets the read queue's entries to ones, which no read outside the queue
   count can see, but the proof on its own module sees `pin_o` differ and a
-  proof on the whole cache did not finish. With the testbench failure above
-  this keeps the micro-op cache out of the CI mutant step. M03 (fetch target
+  proof on the whole cache did not finish. This keeps the micro-op cache out
+  of the CI mutant step. M03 (fetch target
   queue) and M06 (instruction cache) survive their named tests and are
   waived with their reasons in dv/mutants/waivers.tsv, the two waivers the
   rules allow.
-- CI misses its ten-minute aim. On a clean clone of the branch with an empty
-  HOME (`env -i HOME=$(mktemp -d) PATH=$PATH CI=true .ci/run`, on 8 cores
+- CI misses its ten-minute aim. On a clean clone with an empty HOME
+  (`env -i HOME=$(mktemp -d) PATH=$PATH CI=true .ci/run`, on 8 cores
   shared with other jobs at a load average of 11 to 19), `.ci/run` took
   1,691 s in all. It printed 17 s for `make -k -j8 -O lint`, 936 s for
   `make -k test SEED=11`, 1 s for `make elab` and 733 s for
   `make mutants-ci`, which passed (19 killed, 3 counted from recorded
-  proofs, 2 waived). `make test` alone is past ten minutes, and the micro-op
-  cache testbench, which did not build there, is not in that figure. The
+  proofs, 2 waived). That tree predates the two-block legacy path, and its
+  micro-op cache testbench did not build (it expected the old `fetch_t` and
+  `window_t` widths), so `make test` failed there and its figure leaves out
+  that testbench's four builds and runs. `make test` alone is past ten
+  minutes even so. The
   time goes to the seven parameter harness builds of `make param-runs`,
   each about 630 to 690 s of Verilator and C++ build at -O0 with two jobs,
   all seven at once. The top-level harness took 146 s and the aligner
@@ -253,15 +239,20 @@ the clock.
   legacy mode, although the architecture enables them only for build
   writes. The clock gate enables come from flops on the same edge, which
   synthesis lint reports as nine warnings.
-- The specification cancels a pending resync request on a redirect in the
-  same cycle, except for fence.i and breakpoint writes. A watchdog request
-  is held until the FTQ's resync pulse instead, so a redirect does not
-  cancel it. No test aims at this case.
 - The harness cannot see which blocks read a snooped line before the
   invalidation, and lets off every block of a line that L2 is asked for
   again after the snoop (see doc/test_plan.rst).
-- `make sim4` (the four-state simulator) was not run on the design with the
-  micro-op cache and clock gates.
+- `make sim4` (the four-state simulator) was run with seed 11 on the design
+  with the micro-op cache and clock gates, before the watchdog's redirect
+  cancel. The model check, the aligner testbench (29 of 29), the seven
+  parameter builds and 96 of 97 top-level runs passed. `test-decode_sweep`
+  hit its 120-second timeout under load and passed alone in 49 seconds.
+  The micro-op cache testbench did not build, because its expected widths
+  of `fetch_t` and `window_t` (154 and 433 bits) predate the pair flag. With
+  155 and 434 it passed 43 of 43 tests at each of its four sizes. After the
+  redirect cancel, all 97 top-level runs passed in the four-state simulator.
+  It warns that loop indices are wider than their ranges (micro-op cache
+  tags, aligner, FTQ and register block), which is harmless.
 - `make coverage`, `make formal` and `make pnr` are not built yet and fail
   when run.
 - Counter wrap-around is not tested.
