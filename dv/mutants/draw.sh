@@ -162,7 +162,11 @@ builds() {
 # DRAW
 [[ -f $table ]] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
 short=0
-next=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
+# Ids are never reused, so the next one follows every id the table has held
+next=$({
+  cut -f1 "$table"
+  git log -p --format= -- "$table" 2>/dev/null | grep -oE '^[-+]M[0-9]+' | cut -c2-
+} | awk '/^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }')
 
 while read -r unit share control test; do
   files=$(unit_files "$unit")
