@@ -234,6 +234,11 @@ if [[ ${1:-} == --one ]]; then
     verdict=$(run_test "$dir" "$(field "$id" 8)")
   fi
   printf '%s\n' "$verdict" >"$dir.status"
+
+  # A judged copy keeps its logs but not its objects, which take about
+  # 350 MB a row
+  [[ ! -d $dir/build ]] ||
+    find "$dir/build" -type f \( -name '*.o' -o -name '*.a' -o -name '*.gch' -o -name '*.cpp' \) -delete
   printf '%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "$(field "$id" 2)" "$(field "$id" 3)" "$(cat "$dir.line")" \
     "$(field "$id" 8)" "${verdict%%	*}" "${verdict#*	}"
   exit 0
