@@ -11,9 +11,14 @@ out=${MUTANT_BUILD:-$root/${BUILD:-build}/mutants}
 limit=${MUTANT_TIMEOUT:-900}
 build_limit=${MUTANT_BUILD_TIMEOUT:-3600}
 jobs=${JOBS:-$(nproc)}
+build_jobs=${MUTANT_BUILD_JOBS:-2}
 seed=${SEED:-11}
 base=$out/base
 export MUTANT_BUILD=$out
+
+# One object cache for the test build, the baseline and every mutant copy,
+# so that a mutant recompiles only the C++ that its line changes
+export CCACHE_DIR=${CCACHE_DIR:-$root/${BUILD:-build}/ccache}
 unset MAKEFLAGS MFLAGS MAKELEVEL BUILD VERILATOR
 
 # Paths inside a copy, as dv/tests.mk and dv/aligner/aligner.mk name them
@@ -210,7 +215,7 @@ prepare() {
   apply "$dir/$file" "$at" "$new"
   target=$(build_target "$test" "$dir")
   [[ -n $target ]] || { echo "error	make has no rule for $test"; return 1; }
-  timeout "$build_limit" make -C "$dir" --no-print-directory $target JOBS=1 >"$dir/build.log" 2>&1 || code=$?
+  timeout "$build_limit" make -C "$dir" --no-print-directory $target JOBS="$build_jobs" >"$dir/build.log" 2>&1 || code=$?
   if ((code == 124)); then
     echo "timeout	the build took more than $build_limit s"
     return 1
@@ -229,6 +234,11 @@ if [[ ${1:-} == --one ]]; then
     verdict=$(run_test "$dir" "$(field "$id" 8)")
   fi
   printf '%s\n' "$verdict" >"$dir.status"
+
+  # A judged copy keeps its logs but not its objects, which take about
+  # 350 MB a row
+  [[ ! -d $dir/build ]] ||
+    find "$dir/build" -type f \( -name '*.o' -o -name '*.a' -o -name '*.gch' -o -name '*.cpp' \) -delete
   printf '%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "$(field "$id" 2)" "$(field "$id" 3)" "$(cat "$dir.line")" \
     "$(field "$id" 8)" "${verdict%%	*}" "${verdict#*	}"
   exit 0
@@ -384,8 +394,10 @@ printf '%s\n' $ids | xargs -P "$jobs" -I{} "$0" --one {} | sort >"$out/results.t
 cat "$out/results.tsv"
 
 # SUMMARY
-# A survivor listed in equivalent.tsv is proved equal to the design again
-# here, so the list is never taken on trust.
+# A survivor listed in equivalent.tsv counts as proved when the proof's
+# inputs (the module's file, the packages, the mutated line, the eqy script
+# and the tool versions) are those recorded with its last proof, and is
+# proved again here otherwise.
 listed() {
   [[ -f $1 ]] && awk -F'\t' -v id="$2" '$1 == id && $2 != "" { found = 1 } END { exit !found }' "$1"
 }
@@ -399,7 +411,7 @@ for id in $ids; do
   if [[ $(verdict_of "$id") == survived* ]] && listed "$equivalent" "$id"; then
     echo "$id"
   fi
-done | xargs -r -P "$jobs" -I{} bash -c '"$1" "$2" >"$3/$2.equiv" 2>&1; echo $? >"$3/$2.proof"' _ "$here/equiv.sh" {} "$out"
+done | xargs -r -P "$jobs" -I{} bash -c '"$1" --check "$2" >"$3/$2.equiv" 2>&1; echo $? >"$3/$2.proof"' _ "$here/equiv.sh" {} "$out"
 
 killed=0 proved=0 waived=0 failed=0
 for id in $ids; do
@@ -408,7 +420,7 @@ for id in $ids; do
   if [[ $status == killed ]]; then
     killed=$((killed + 1))
   elif [[ $status == survived ]] && listed "$equivalent" "$id"; then
-    tail -1 "$out/$id.equiv"
+    cat "$out/$id.equiv"
     if [[ $(cat "$out/$id.proof") == 0 ]]; then
       proved=$((proved + 1))
     else

@@ -71,8 +71,13 @@ build/tk_harness --elf sw/loops/crc32.elf --commits build/sw/crc32.commits --uoc
 
 `.ci/run` installs what it needs and runs lint, test, elab and the mutants of
 the units whose tests pass (`make mutants-ci`), each mutant against its own
-named test. The time it took on a clean checkout with an empty HOME is under
-known issues.
+named test, and prints the time of each step. Every Verilator build compiles
+through ccache when it is installed, with the cache in `build/ccache`, so a
+mutant rebuilds only the C++ files that its line changes. CI does not rerun
+an equivalence proof of a surviving mutant whose recorded input digest still
+matches, and reruns it otherwise. `make mutants-equiv` reruns every proof and
+records the digests (see [dv/mutants/README.rst](dv/mutants/README.rst)). The
+time CI took on a clean checkout with an empty HOME is under known issues.
 The tools that run each step are listed in [tools/README.rst](tools/README.rst).
 
 The architectural instruction order comes from QEMU user mode, not Spike,
@@ -200,21 +205,34 @@ the clock.
   per cycle (paired icache reads, a two-window aligner, decode groups across
   any number of blocks, design review R13 to R16) is not built, and legacy
   instructions per cycle miss 3.6 on collatz (3.29) and matmul (3.58).
-- The mutant rows of the micro-op cache and the path controller (M23 to
-  M30) have not run, so neither unit is in the CI mutant step. M03 (fetch
-  target queue) and M06 (instruction cache) survive their named tests on the
-  final tree, after killing on earlier ones, and are waived with their
-  reasons in dv/mutants/waivers.tsv, the two waivers the rules allow.
-- CI misses its ten-minute aim. On a clean checkout with an empty HOME, on
-  8 cores with no other job, `.ci/run` spent about 14 minutes on lint and
-  `make test SEED=11` together, most of it in Verilator builds (the
-  top-level harness, seven parameter builds, four micro-op cache testbench
-  builds and the aligner testbench), and `make elab` a few seconds. The
-  mutant step builds a harness for every row: its 21 rows had all run after
-  28 minutes (every one killed but M03 and M06, now waived, and M05, M09
-  and M20, listed as equal to the design). The proofs of M05 and M20 passed
-  again, and that of M09 was still running when the measurement stopped, so
-  the whole `.ci/run` took more than 44 minutes.
+- Mutants M31, M33 and M35, drawn after the two-block legacy path removed
+  four rows' lines, survive their named tests and have neither a test nor a
+  proof yet, so `make mutants-ci` fails on this tree. M27 (micro-op cache)
+  survives, cannot change what the unit delivers, and is waived because its
+  proof did not finish (see dv/mutants/README.rst). The micro-op cache's
+  rows are not in the CI mutant step yet.
+- CI misses its ten-minute aim. On a clean clone of the tree before the
+  two-block legacy path was merged, with an empty HOME
+  (`env -i HOME=$(mktemp -d) PATH=$PATH CI=true .ci/run`, on 8 cores
+  shared with other jobs at a load average of 11 to 19), `.ci/run` took
+  1,691 s in all. It printed 17 s for `make -k -j8 -O lint`, 936 s for
+  `make -k test SEED=11`, 1 s for `make elab` and 733 s for
+  `make mutants-ci`, which passed (19 killed, 3 counted from recorded
+  proofs, 2 waived). That tree predates the two-block legacy path, and its
+  micro-op cache testbench did not build (it expected the old `fetch_t` and
+  `window_t` widths), so `make test` failed there and its figure leaves out
+  that testbench's four builds and runs. `make test` alone is past ten
+  minutes even so. The
+  time goes to the seven parameter harness builds of `make param-runs`,
+  each about 630 to 690 s of Verilator and C++ build at -O0 with two jobs,
+  all seven at once. The top-level harness took 146 s and the aligner
+  testbench under a minute. Most top-level runs finish in seconds, but the
+  kernel, `ipc-` and `upc-` runs waited behind the parameter builds, which
+  held seven of the eight make job slots for eleven minutes. In
+  `make mutants-ci` the baseline took 44 s and 21 of its 24 rows finished
+  within about 9 minutes. Rows whose line removes a signal (M10, M11, M18,
+  M22) recompile the whole model, 9 to 12 minutes each on one core. Each
+  row's build now gets two cores, which has not been timed in a full run.
 - Clock gates sit in front of the instruction cache data RAMs, the aligner
   and the decoder only. The micro-op cache data banks are not gated in
   legacy mode, although the architecture enables them only for build
