@@ -8,15 +8,15 @@ one 425 MHz clock on ASAP7.
 Every unit is built: fetch target queue, 64 KiB instruction cache, aligner,
 4-wide fusing decoder, 1,536-micro-op cache, path controller with clock
 gating, wake timing and a watchdog, and the 48-entry micro-op queue. The
-legacy path still takes one block per cycle from the instruction cache, and
-the measured targets that are missed are listed under known issues.
+legacy path reads up to two blocks per cycle from the instruction cache. The
+measured targets that are missed are listed under known issues.
 
 ```text
                                         ┌────────────── resync_pc ◄─────────────────────────────────────┐
 predictor ══2══► FTQ (32) ══2══► U1 ────┬─► read queue ► U2 U3 banks ► U4 packer ════6═══╗                 │
                  ITLB port      tags    │                                               ╠═► write order ═► queue (48) ═6═► rename
-                 4 bkpts        filter  └─► legacy queue ► I1 I2 icache ► P X aligner ► D1 D2 decoder ═4═╝
-                    ▲             ▲                 64 KiB, 4-way          │                     │
+                 4 bkpts        filter  └─► legacy ═2═► I1 I2 icache ═2═► P X aligner ► D1 D2 decoder ═4═╝
+                    ▲             ▲              64 KiB, 4-way             │                     │
                     │             └── eviction notices, fence.i, sfence ◄──┘   build buffer ◄────┘
                     └────────────── release and delivered PC ◄──────────────────────────────────────────┘
 ```
@@ -25,17 +25,22 @@ predictor ══2══► FTQ (32) ══2══► U1 ────┬─► re
 
 - Fetch target queue of 32 blocks, two enqueued per cycle, page-run
   translation through the ITLB port with up to four lookups outstanding,
-  four breakpoint comparators, two blocks presented to U1 from registers,
-  retention until a younger block's micro-op is taken, redirect, and resync
+  four breakpoint comparators, two blocks presented to U1 from registers
+  with a pair flag computed as each is loaded, retention until a younger block's micro-op is taken, redirect, and resync
   from the oldest instruction not yet delivered.
-- Instruction cache of 64 KiB, 4 ways and 64-byte lines, with way prediction
-  and replay, tag and data parity with invalidate and refetch, one L2 miss
+- Instruction cache of 64 KiB, 4 ways and 64-byte lines, with the tags of
+  each way in two banks by set parity and the data in two banks by half
+  line, so that two blocks are read per cycle when their reads do not
+  collide, a redo queue behind a block that replays or misses, way
+  prediction and replay, tag and data parity with invalidate and refetch, one L2 miss
   with fill forwarding, fill errors, snoops (including ways whose tag fails
   parity), poison of a snooped miss, fence.i and eviction notices.
-- Aligner with a 4-window fetch buffer on credit, a parallel-prefix boundary
-  search, straddling instructions across windows and pages, the dangling
-  halfword handed over from the micro-op cache, and groups of up to five
-  instructions across two blocks of consecutive sequence numbers.
+- Aligner with an 8-window fetch buffer on credit, two windows per cycle,
+  a parallel-prefix boundary search with the second window's carry chosen
+  from both values, straddling instructions across windows and pages, the
+  dangling halfword handed over from the micro-op cache, and a 16-entry
+  instruction queue from which groups of up to five instructions are taken
+  across any number of blocks of consecutive sequence numbers.
 - Decoder for RV64GC with Zicsr and Zifencei, illegal-instruction detection,
   lui/addi, auipc/addi, auipc/jalr and slli/srli fusion, nop elimination, and
   fault, breakpoint and partial-instruction micro-ops.
@@ -44,9 +49,12 @@ predictor ══2══► FTQ (32) ══2══► U1 ────┬─► re
   data banks read one line each per cycle, a 6-wide packer, entries of one
   to three lines and zero-micro-op entries, at most three ways per window,
   inclusion pointers with invalidation by eviction notice, ASID, sfence.vma
-  and fence.i, a build buffer with a duplicate check and pinned ways, and a
-  512-entry reuse filter. Sets 8 to 64 and ways 4 to 8 are parameters.
-- Path controller with per-block path choice at U1, block-ordered writes
+  and fence.i, a build buffer with a duplicate check and pinned ways, used
+  marks that keep entries that hit from being evicted by their own window's
+  builds, and a 512-entry reuse filter. Sets 8 to 64 and ways 4 to 8 are parameters.
+- Path controller with per-block path choice at U1 for up to two blocks per
+  cycle on either path, legacy pairs offered to the instruction cache from a
+  four-entry issue queue, block-ordered writes
   into the queue with any number of switches in flight, a build write slot
   within a bound, clock gates on the instruction cache data RAMs, the aligner
   and the decoder, a saturating idle timer, wake timing of at most 4 cycles
@@ -93,16 +101,16 @@ planted mispredictions, over the whole program, against the 3.6 target.
 
 | kernel | instructions | legacy IPC | target 3.6 |
 |---|---|---|---|
-| collatz | 41,181 | 3.29 | missed |
-| compressed | 48,653 | 3.79 | met |
-| crc32 | 57,703 | 3.88 | met |
-| fusion | 56,740 | 3.99 | met |
-| matmul | 33,904 | 3.58 | missed |
-| memcpy | 64,329 | 3.93 | met |
+| collatz | 41,181 | 3.97 | met |
+| compressed | 48,653 | 3.87 | met |
+| crc32 | 57,703 | 3.96 | met |
+| fusion | 56,740 | 4.00 | met |
+| matmul | 33,904 | 3.92 | met |
+| memcpy | 64,329 | 3.97 | met |
 | nops | 55,823 | 3.91 | met |
-| saxpy | 62,189 | 3.84 | met |
-| sort | 48,415 | 3.82 | met |
-| strings | 54,704 | 3.86 | met |
+| saxpy | 62,189 | 3.97 | met |
+| sort | 48,415 | 3.95 | met |
+| strings | 54,704 | 3.96 | met |
 
 The micro-op cache figures are printed by the same target, per kernel. The
 share of micro-ops from the cache and the data reads per 1,000 instructions
@@ -114,20 +122,22 @@ taken came from the cache (doc/test_plan.rst, "Target measurement").
 
 | kernel | from the cache (85%) | fewer data reads (80%) | micro-ops per cycle (5.5) |
 |---|---|---|---|
-| collatz | 43.5% missed | 42% missed | 5.12 missed |
-| compressed | 63.2% missed | 50% missed | 5.99 met |
-| crc32 | 49.0% missed | 37% missed | 5.12 missed |
-| fusion | 69.6% missed | 56% missed | 5.76 met |
-| matmul | 54.1% missed | 45% missed | 5.99 met |
-| memcpy | 63.8% missed | 46% missed | 5.65 met |
-| nops | 59.5% missed | 43% missed | 6.00 met |
-| saxpy | 59.9% missed | 43% missed | 5.99 met |
-| sort | 64.1% missed | 47% missed | 5.98 met |
-| strings | 38.5% missed | 31% missed | 5.79 met |
+| collatz | 51.0% missed | 39% missed | 5.09 missed |
+| compressed | 79.4% missed | 55% missed | 5.99 met |
+| crc32 | 56.1% missed | 35% missed | 5.12 missed |
+| fusion | 80.0% missed | 53% missed | 5.63 met |
+| matmul | 64.5% missed | 46% missed | 5.98 met |
+| memcpy | 82.6% missed | 47% missed | 5.55 met |
+| nops | 77.3% missed | 50% missed | no hit run, missed |
+| saxpy | 77.1% missed | 48% missed | 5.99 met |
+| sort | 77.1% missed | 47% missed | 5.97 met |
+| strings | 52.4% missed | 36% missed | 5.91 met |
 
-The throughput measurement is memcpy, whose one hit run covers every
-micro-op the cache delivered (5.65 per cycle). The directed test
+The throughput measurement is memcpy, whose five hit runs cover every
+micro-op the cache delivered (5.55 per cycle). The directed test
 `uoc_ten_uops`, a window of ten micro-ops in two lines, streams at 6.00.
+nops gave no hit run of 32 cycles in which every micro-op came from the
+cache, so it has no figure.
 
 The miss bound is measured by the test `power_miss_bound`, from the cycle U1
 sends a block to the legacy path in stream mode to the cycle the instruction
@@ -139,11 +149,13 @@ timer saturated in the longest).
 | worst U1 to I1, cycles (bound 4) | 1 | 2 | 3 | 4 |
 
 `make test SEED=11` runs the reference model's self-check, the aligner
-testbench (29 tests), the micro-op cache testbench (43 tests at 32x8, 8x4,
-64x8 and 4x2 sets by ways) and 103 top-level runs, which include seven
+testbench (40 tests), the micro-op cache testbench (43 tests at 32x8, 8x4,
+64x8 and 4x2 sets by ways) and 120 top-level runs, which include seven
 parameter builds (micro-op cache 8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue
-24). On the final tree all 103 top-level runs pass, and no run is listed as
-failing on a known issue. `make lint` and `make elab` pass. `make model`
+24) and sixteen tests of the two-block legacy path. On the final tree the
+aligner and micro-op cache testbenches pass every test, and 118 top-level
+runs pass. Two fail on known issues (`test-pair_double_miss` and
+`test-pair_straddle`, see below). `make lint` and `make elab` pass. `make model`
 checks the two protocol models (1,677,030 and 811,861 states, both under a
 minute), and was not rerun this time because neither model changed. The mutant results are in
 [dv/mutants/README.rst](dv/mutants/README.rst).
@@ -160,51 +172,62 @@ ten worst paths and the cell count and area, and fails on negative slack.
 
 | design | worst setup slack | cells | area |
 |---|---|---|---|
-| full front end, best run | -1,726.0 ps | 344,088 | 84,883 um2 |
-| full front end, last run | -1,939.8 ps | 343,862 | 84,790 um2 |
+| full front end | -2,481.7 ps | 411,318 | 95,746 um2 |
+| full front end, micro-op cache tags and reuse filter read as black boxes (trial) | -159.7 ps | 269,795 | 74,654 um2 |
 | legacy front end, before the micro-op cache joined the top level | +42.8 ps | 123,534 | 44,086 um2 |
 
-The last run included a registered build slot grant that was taken back
-afterwards (it lowered micro-ops per cycle), so the committed design was not
-synthesized again. The full design's area includes 35,087 um2 of macros
-(eight 256x256 and twelve 256x32 for the instruction cache, twenty-six 128x64
-for the micro-op cache data). Every failing path of the full design ends in
-the micro-op cache (see the known issues). In a trial run with the micro-op
-cache tags and reuse filter held as black boxes, the rest of the full design
-missed by 24.6 ps, in the aligner's group formation, and every other unit met
-the clock.
+The area includes the macros: eight 128x64 tag macros, eight 256x256 and
+eight 256x32 data macros for the instruction cache, and twenty-six 128x64
+for the micro-op cache data. Every failing path of the full design ends in
+the micro-op cache tags' allocation plan (see the known issues). The tool
+relaxes the whole clock when one path misses far, so the other units' own
+slack shows only in the trial, which ran `make synth` with the two modules
+read as black boxes from a scratch copy of the synthesis script. There the
+instruction cache's I2 to pseudo-LRU update missed by 159.7 ps (49 cells),
+the aligner's fetch buffer empty flag by 14.3 ps and the build buffer's
+state from the redirect input by 3.5 ps. No other unit had a failing path.
 
 ## Known issues
 
 - The micro-op cache misses its share and data-read targets on every kernel
-  (table above). A window may hold at most three ways of entries, so a
-  window with several two-line blocks (crc32, collatz) cannot keep them all,
-  and in legacy mode only taken targets are looked up, so the blocks after a
-  block that is not cached stay on the legacy path until the next taken
-  branch. Micro-ops per cycle miss 5.5 on the kernels marked above.
-- A notice that evicts the line of a cached block's dangling halfword
-  between that block's lookup and the next block's U1 is seen by nobody, so
-  the next block can be built with a stale previous-line pointer
-  (doc/design_review.rst, C1). This is data corruption and is not fixed.
+  (table above), after two attempts: the bank and window budget of the
+  first build, and the used marks (doc/design_review.rst, C5), which raised
+  the share on every kernel (crc32 49.0% to 56.1%, memcpy 63.8% to 82.6%).
+  A window holds at most three ways of entries, so a window with several
+  two-line blocks (crc32, collatz) cannot keep them all, and in legacy mode
+  only taken targets are looked up, so the blocks after a block that is not
+  cached stay on the legacy path until the next taken branch (C7, not
+  built). Micro-ops per cycle miss 5.5 on crc32 (5.12, C8) and collatz
+  (5.09, C9, whose two-block loop of five micro-ops cannot pass 5 within
+  the specification's two blocks per cycle). nops gave 6.00 on earlier
+  trees but no hit run of 32 cycles on this one. Whether the used marks or
+  the two-block legacy path took its runs away was not found.
 - `test-decode_sweep` takes about 13 seconds alone, but it once exceeded the
   120-second run timeout while seven parameter builds and other jobs loaded
   the machine.
 - `KNOWN_FAILING_RUNS` in dv/tests.mk lists runs that fail on a known issue,
-  so that their failure is printed without failing `make test`. It is empty
-  now.
+  so that their failure is printed without failing `make test`. Two runs
+  are on it, and neither delivers a wrong micro-op. In `test-pair_straddle`
+  the fall-through from a block that ends on a dangling halfword into the
+  next line never enters I1 as a pair, although the pair rule allows it, so
+  that loop runs slower than it could. In `test-pair_double_miss` the two
+  blocks never enter I1 together with both lines absent, because the
+  instruction cache takes slot 0 alone while it holds one credit, so the
+  design's handling of a pair that misses twice is not reached by any test.
 - The micro-op cache data banks carry no parity, so an upset there is
   delivered on every hit and not recorded (doc/design_review.rst, C3). The
   harness injects upsets only into the instruction cache.
-- `make synth` misses the 425 MHz clock (table above). The worst paths run
-  from the sfence.vma and redirect inputs and the U1 results into the micro-op
-  cache's allocation plan (victim, found and chosen flags of the tags), about
-  85 cells deep. Two attempts (planning the ways a cycle before the slot, and
-  moving the FTQ refill, the FORCE count and the aligner's empty flag to
-  flops) did not close it.
-- The legacy path takes one block per cycle. The architecture's two blocks
-  per cycle (paired icache reads, a two-window aligner, decode groups across
-  any number of blocks, design review R13 to R16) is not built, and legacy
-  instructions per cycle miss 3.6 on collatz (3.29) and matmul (3.58).
+- `make synth` misses the 425 MHz clock (table above) by 2,481.7 ps. The
+  worst paths run from the sfence.vma input and the U1 results into the
+  micro-op cache's allocation plan (victim, found and chosen flags of the
+  tags), about 100 cells deep. Two attempts (planning the ways a cycle
+  before the slot, and moving the FTQ refill, the FORCE count and the
+  aligner's empty flag to flops) did not close it, and the used marks made
+  it longer. With the tags and the reuse filter read as black boxes, the
+  instruction cache's pseudo-LRU update from I2 misses by 159.7 ps and the
+  aligner's fetch buffer by 14.3 ps.
+- The RTL is 10,665 lines, above the 7,000 to 9,000 the requirements
+  expect.
 - Mutants M31, M33 and M35, drawn after the two-block legacy path removed
   four rows' lines, survive their named tests and have neither a test nor a
   proof yet, so `make mutants-ci` fails on this tree. M27 (micro-op cache)
@@ -243,7 +266,7 @@ the clock.
   again after the snoop (see doc/test_plan.rst).
 - `make sim4` (the four-state simulator) was run with seed 11 on the design
   with the micro-op cache and clock gates, before the watchdog's redirect
-  cancel. The model check, the aligner testbench (29 of 29), the seven
+  cancel and before the two-block legacy path, and not on this tree. The model check, the aligner testbench (29 of 29), the seven
   parameter builds and 96 of 97 top-level runs passed. `test-decode_sweep`
   hit its 120-second timeout under load and passed alone in 49 seconds.
   The micro-op cache testbench did not build, because its expected widths
