@@ -980,7 +980,9 @@ resync, and the next ``FORCE`` blocks after that resync go to the legacy path
 (``STATUS`` [2] meanwhile). It then returns to normal. The watchdog trips in
 legacy mode too, so a hang of the legacy path is reported and not masked.
 ``LIMIT`` 0 turns the watchdog off, and ``FORCE`` 0 resyncs without forcing
-legacy mode.
+legacy mode. A redirect in the trip cycle or in the cycle after it cancels
+the resync (see `Redirect`_) but not the forcing, and the ``FORCE`` blocks
+are then counted from the redirect. The trip is counted either way.
 
 Verification hooks
 ------------------
