@@ -70,10 +70,12 @@ Special trap(unsigned exc, int exc_high, const std::string& name,
   return special;
 }
 
+}  // namespace
+
 // Flips bit 10 of the immediate of every 32-bit addi (rd not x0) of the trace
 // that lies in a PA line, so that the code keeps its shape and flow but
 // decodes differently.
-unsigned mutate_line(Bench& bench, uint64_t line, const Context& context = Context()) {
+unsigned mutate_line(Bench& bench, uint64_t line, const Context& context) {
   std::set<uint64_t> starts(bench.trace.pc.begin(), bench.trace.pc.end());
   unsigned changed = 0;
   for (uint64_t pc : starts) {
@@ -94,6 +96,8 @@ std::set<uint64_t> trace_lines(Bench& bench) {
   for (uint64_t pc : bench.trace.pc) lines.insert(bench.pa_of(bench.trace.initial, pc) >> 6);
   return lines;
 }
+
+namespace {
 
 // Micro-ops the program's labels promise: expect_fuse_KIND_*, expect_nofuse_*,
 // expect_count_N_* and expect_nop_N_*.

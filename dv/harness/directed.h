@@ -1,5 +1,6 @@
 #pragma once
 
+#include <set>
 #include <string>
 #include <vector>
 
@@ -9,6 +10,10 @@ namespace harness {
 
 std::vector<std::string> directed_tests();
 int run_directed(const Options& options, int argc, char** argv);
+
+// Trace helpers shared by the directed and pair tests.
+unsigned mutate_line(Bench& bench, uint64_t line, const Context& context = Context());
+std::set<uint64_t> trace_lines(Bench& bench);
 
 // Two-block fetch tests (pairs.cc). run_pair_test returns false for a name
 // it does not hold.

@@ -77,30 +77,6 @@ Trace tour_from(Bench& bench, const Symbols& symbols, const char* start, size_t 
 // Every block goes to the legacy path.
 void legacy_only(Bench& bench) { bench.options.uoc = false; }
 
-// Flips bit 10 of the immediate of every 32-bit addi (rd not x0) of the trace
-// in a PA line, so that the flow stays and the decode changes.
-unsigned change_line(Bench& bench, uint64_t line) {
-  std::set<uint64_t> starts(bench.trace.pc.begin(), bench.trace.pc.end());
-  unsigned changed = 0;
-  for (uint64_t pc : starts) {
-    uint64_t pa = bench.pa_of(bench.trace.initial, pc);
-    if ((pa >> 6) != line || ((pa + 3) >> 6) != line) continue;
-    uint32_t raw = 0;
-    for (unsigned i = 0; i < 4; i++) raw |= uint32_t(bench.memory.byte(pa + i)) << (8 * i);
-    if ((raw & 3) != 3 || (raw & 0x707f) != 0x13 || ((raw >> 7) & 31) == 0) continue;
-    raw ^= uint32_t(1) << 30;
-    bench.memory.write(pa, {uint8_t(raw), uint8_t(raw >> 8), uint8_t(raw >> 16), uint8_t(raw >> 24)});
-    changed++;
-  }
-  return changed;
-}
-
-std::set<uint64_t> lines_of_trace(Bench& bench) {
-  std::set<uint64_t> lines;
-  for (uint64_t pc : bench.trace.pc) lines.insert(bench.pa_of(bench.trace.initial, pc) >> 6);
-  return lines;
-}
-
 // An instruction cache data macro is named g_way[N].g_bank[B].u_data, and
 // data bank B holds the halves of lines whose PA bit 5 is B at row set.
 int bank_of(const std::string& name) {
@@ -711,7 +687,7 @@ void pair_snoop(Bench& bench) {
         line,
         [&bench, state, line] {
           state->accepted = bench.now();
-          change_line(bench, line);
+          mutate_line(bench, line, bench.trace.initial);
         },
         [&bench, state, kRounds] {
           State& t = *state;
@@ -743,7 +719,7 @@ void pair_fence_i(Bench& bench) {
   bench.use_trace(tour_from(bench, symbols, "cross", 60000, {{"cross_loop", 0.8}, {"win_loop", 0.8}}));
   bench.options.mispredict = 0.02;
   bench.options.rename_stall = 0.3;
-  std::set<uint64_t> lines = lines_of_trace(bench);
+  std::set<uint64_t> lines = trace_lines(bench);
 
   struct State {
     bool busy = false;
@@ -767,7 +743,7 @@ void pair_fence_i(Bench& bench) {
     if (!s.busy || bench.now() < s.due) return;
     s.due = ~uint64_t(0);
     bench.rename_hold = true;
-    for (uint64_t line : lines) change_line(bench, line);
+    for (uint64_t line : lines) mutate_line(bench, line, bench.trace.initial);
     bench.note("fence.i behind a pair");
     bench.request_fence_i([&bench, state, kRounds] {
       bench.redirect_now();

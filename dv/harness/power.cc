@@ -421,20 +421,28 @@ void power_fill_sleep(Bench& bench) {
 // Watchdog trips against a long L2 latency: the exit's line is snooped out
 // before each exit, so the exit misses and the hit blocks behind it wait for
 // its fill. A small LIMIT trips in the middle of the fill and of the switch.
-// Each trip must show in CNT_WDOG_TRIPS, force the next FORCE blocks after
-// its resync to the legacy path, and then give stream mode back.
-void power_watchdog(Bench& bench) {
+// Hot loop and slow L2 of the watchdog tests. Returns the exit's PC and
+// sets its line.
+uint64_t watchdog_loop(Bench& bench, unsigned rounds, uint64_t& exit_line) {
   need_uoc(bench);
-  const unsigned kLimit = 24, kForce = 6, kRounds = 10;
   const std::vector<unsigned> runs = {200, 150, 260};
   Symbols symbols = symbols_of(bench);
   uint64_t exit_pc = symbol_of(bench, symbols, "pw_exit");
-  uint64_t exit_line = bench.line_of(bench.trace.initial, exit_pc);
-  bench.use_trace(hot_trace(bench, symbols, runs, runs_length(runs, 2 * kRounds)));
+  exit_line = bench.line_of(bench.trace.initial, exit_pc);
+  bench.use_trace(hot_trace(bench, symbols, runs, runs_length(runs, 2 * rounds)));
   bench.options.mispredict = 0;
   bench.options.rename_stall = 0;
   bench.options.l2_latency = 200;
   arm_exit(bench, symbols);
+  return exit_pc;
+}
+
+// Each trip must show in CNT_WDOG_TRIPS, force the next FORCE blocks after
+// its resync to the legacy path, and then give stream mode back.
+void power_watchdog(Bench& bench) {
+  const unsigned kLimit = 24, kForce = 6, kRounds = 10;
+  uint64_t exit_line = 0;
+  uint64_t exit_pc = watchdog_loop(bench, kRounds, exit_line);
 
   Monitor monitor(bench);
   struct State {
@@ -534,17 +542,9 @@ void power_watchdog(Bench& bench) {
 // follow the redirect. The third trip resyncs as usual. Snoops wait while a
 // trip is checked, so that every resync seen then comes from the watchdog.
 void power_wdog_redirect(Bench& bench) {
-  need_uoc(bench);
   const unsigned kLimit = 24, kForce = 6, kRounds = 10;
-  const std::vector<unsigned> runs = {200, 150, 260};
-  Symbols symbols = symbols_of(bench);
-  uint64_t exit_pc = symbol_of(bench, symbols, "pw_exit");
-  uint64_t exit_line = bench.line_of(bench.trace.initial, exit_pc);
-  bench.use_trace(hot_trace(bench, symbols, runs, runs_length(runs, 2 * kRounds)));
-  bench.options.mispredict = 0;
-  bench.options.rename_stall = 0;
-  bench.options.l2_latency = 200;
-  arm_exit(bench, symbols);
+  uint64_t exit_line = 0;
+  uint64_t exit_pc = watchdog_loop(bench, kRounds, exit_line);
 
   enum Kind { kAtTrip = 0, kAfterTrip = 1, kPlain = 2, kUnchecked = 3 };
   static const char* kKindName[] = {"redirect in the trip cycle", "redirect in the cycle after", "no redirect",
