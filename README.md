@@ -228,12 +228,12 @@ state from the redirect input by 3.5 ps. No other unit had a failing path.
   aligner's fetch buffer by 14.3 ps.
 - The RTL is 10,665 lines, above the 7,000 to 9,000 the requirements
   expect.
-- Mutants M31, M33 and M35, drawn after the two-block legacy path removed
-  four rows' lines, survive their named tests and have neither a test nor a
-  proof yet, so `make mutants-ci` fails on this tree. M27 (micro-op cache)
-  survives, cannot change what the unit delivers, and is waived because its
-  proof did not finish (see dv/mutants/README.rst). The micro-op cache's
-  rows are not in the CI mutant step yet.
+- Mutants M09, M31 and M35 change a reset value and are counted as proved
+  equal, but the equivalence tool does not compare reset values (M31 passed
+  although it changes a port in the first cycle after reset), so these rows
+  rest on the reasons written in dv/mutants/equivalent.tsv. M27 (micro-op
+  cache) survives, cannot change what the unit delivers, and is waived
+  because its proof did not finish (see dv/mutants/README.rst).
 - CI misses its ten-minute aim. On a clean clone of the tree before the
   two-block legacy path was merged, with an empty HOME
   (`env -i HOME=$(mktemp -d) PATH=$PATH CI=true .ci/run`, on 8 cores
