@@ -83,16 +83,6 @@ module tk_icache
     return IC_WAYS'(1'b1) << way;
   endfunction
 
-  function automatic logic [IC_WAY_W-1:0] lowest_way(logic [IC_WAYS-1:0] ways);
-    logic [IC_WAY_W-1:0] way = '0;
-    for (int i = IC_WAYS - 1; i >= 0; i--) begin
-      if (ways[i]) begin
-        way = IC_WAY_W'(unsigned'(i));
-      end
-    end
-    return way;
-  endfunction
-
   // UNIT SIGNALS
   logic [LANES-1:0][IC_WAY_W-1:0] predict_way;
   logic [LANES-1:0][IC_WAYS-1:0] lookup_valid;
@@ -408,7 +398,7 @@ module tk_icache
   logic victim_valid;
 
   assign free_ways = ~(act_valid & ~act_error_ways);
-  assign miss_start_victim = |free_ways ? lowest_way(free_ways) : act_lru_way;
+  assign miss_start_victim = |free_ways ? ic_lowest_way(free_ways) : act_lru_way;
   assign victim_valid = !free_ways[miss_start_victim];
 
   // EVICTION NOTICES
@@ -452,7 +442,7 @@ module tk_icache
       if (i2_parity_error) begin
         errinfo_q.valid <= 1'b1;
         errinfo_q.data  <= !(|act_tag_error_ways);
-        errinfo_q.way   <= |act_tag_error_ways ? lowest_way(act_tag_error_ways) : act_way;
+        errinfo_q.way   <= |act_tag_error_ways ? ic_lowest_way(act_tag_error_ways) : act_way;
         errinfo_q.line  <= i2_line[act_lane];
       end else if (snoop_parity_error) begin
         errinfo_q.valid <= 1'b1;

@@ -25,16 +25,6 @@ module tk_icache_lookup
     output logic [IC_WAYS-1:0] tag_error_ways_o
 );
 
-  function automatic logic [IC_WAY_W-1:0] lowest_way(logic [IC_WAYS-1:0] ways);
-    logic [IC_WAY_W-1:0] way = '0;
-    for (int i = IC_WAYS - 1; i >= 0; i--) begin
-      if (ways[i]) begin
-        way = IC_WAY_W'(unsigned'(i));
-      end
-    end
-    return way;
-  endfunction
-
   logic [IC_WAYS-1:0] way_onehot;
   logic [IC_WAYS-1:0] match_ways;
   logic [IC_WAYS-1:0] good_ways;
@@ -66,7 +56,7 @@ module tk_icache_lookup
 
   assign ok_o = hit && error_ways_o == '0;
   assign replay_o = !ok_o && (hit || |other_ways);
-  assign replay_way_o = hit ? way_i : lowest_way(other_ways);
+  assign replay_way_o = hit ? way_i : ic_lowest_way(other_ways);
 
   // ASSERTIONS
   `TK_ASSERT(one_good_way, $onehot0(good_ways) || !lookup_i)

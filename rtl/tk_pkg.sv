@@ -352,6 +352,17 @@ package tk_pkg;
     logic [IC_WAY_W-1:0] way;
   } ic_ptr_t;
 
+  // Lowest set way of an instruction cache way mask, 0 for none
+  function automatic logic [IC_WAY_W-1:0] ic_lowest_way(logic [IC_WAYS-1:0] ways);
+    logic [IC_WAY_W-1:0] way = '0;
+    for (int i = IC_WAYS - 1; i >= 0; i--) begin
+      if (ways[i]) begin
+        way = IC_WAY_W'(unsigned'(i));
+      end
+    end
+    return way;
+  endfunction
+
   // FETCH REQUEST (FTQ to U1, U1 to instruction cache)
   typedef struct packed {
     seq_t seq;
