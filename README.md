@@ -248,7 +248,8 @@ state from the redirect input by 3.5 ps. No other unit had a failing path.
   and the decoder only. The micro-op cache data banks are not gated in
   legacy mode, although the architecture enables them only for build
   writes. The clock gate enables come from flops on the same edge, which
-  synthesis lint reports as nine warnings.
+  `make elab` reports as two warnings (the FTQ's resync flop and the power
+  part's legacy enable).
 - The harness cannot see which blocks read a snooped line before the
   invalidation, and lets off every block of a line that L2 is asked for
   again after the snoop (see doc/test_plan.rst).
