@@ -969,6 +969,16 @@ that block starts no later than ``1 + WAKE_CYCLES`` cycles after the cycle in
 which it was sent, and so at most 4 cycles after it. ``STATUS`` [1] and
 ``CNT_GATED_CYCLES`` show the gated cycles. Gating changes no micro-op.
 
+The micro-op cache data banks have a clock gate of their own. With
+``GATE_EN`` set they are clocked in stream mode, in the cycle after U1 sends
+a block to the micro-op cache, while a read of theirs is queued and in every
+cycle in which a build writes a line. In legacy mode they are otherwise
+gated, and ``UOC_EN`` clear keeps them gated throughout. A block that
+switches the path back to the micro-op cache has its first line read in the
+cycle after U1 sends it, when the banks are already clocked, so the switch
+costs no cycle. With ``GATE_EN`` clear the banks are always clocked.
+``STATUS`` [1] and ``CNT_GATED_CYCLES`` count only the legacy path's gating.
+
 Watchdog
 ~~~~~~~~
 

@@ -525,3 +525,29 @@ after a wake wins over a snoop's tag read. The path is idle for gating when
 the count of blocks sent to the legacy path, less the decoder's done reports
 that the queue accepted, is zero. A block dropped behind a fault keeps the
 count above zero until the redirect that must follow it.
+
+The micro-op cache data banks sit behind one ``tk_clock_gate`` inside
+``tk_uop_cache_data``. Its enable is the OR of three terms, each from a flop:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - source
+     - set
+   * - ``data_clk_en_i``
+     - ``tk_path_power``
+     - ``GATE_EN`` clear, stream mode, or a block sent to the micro-op cache
+       in the cycle before
+   * - read queued
+     - read queue count
+     - a request waits for a line read
+   * - build write
+     - build state ``BUILD_WRITE``
+     - a line is written this cycle
+
+The path controller's flop covers the cycle after a hit, which is the cycle
+U2 makes the block's first read, so no wake delay is needed. The other two
+terms let every access clock its bank on its own, so reads left in the queue
+after a switch to legacy mode and the build writes of legacy mode never meet
+a gated bank. The queue and packer stay on the free clock.

@@ -25,6 +25,7 @@ module tk_frontend
     output logic mon_gated_o,
     output logic mon_forced_o,
     output logic mon_wdog_trip_o,
+    output logic mon_uoc_data_en_o,    // the micro-op cache data banks are clocked
 `endif
 
     // PREDICTOR
@@ -223,6 +224,7 @@ module tk_frontend
   logic i1_allow;
   logic wake_first;
   logic gated;
+  logic uoc_data_en;
   logic forced;
   logic force_legacy;
   logic wdog_trip;
@@ -463,11 +465,13 @@ module tk_frontend
       .legacy_idle_i (legacy_idle),
       .miss_open_i   (miss_open),
       .fill_write_i  (fill_write),
+      .stream_mode_i (stream_mode),
       .ic_data_en_o  (ic_data_en),
       .legacy_en_o   (legacy_en),
       .i1_allow_o    (i1_allow),
       .wake_first_o  (wake_first),
       .gated_o       (gated),
+      .uoc_data_en_o (uoc_data_en),
       .rename_ready_i(uop_ready_i),
       .ftq_pending_i (ftq_pending),
       .delivered_i   (deliver_valid),
@@ -486,6 +490,7 @@ module tk_frontend
       .rst_ni            (rst_ni),
       .flush_i           (flush),
       .redirect_i        (redirect_valid_i),
+      .data_clk_en_i     (uoc_data_en),
       .uoc_en_i          (config_q.uoc_en),
       .filter_en_i       (config_q.filter_en),
       .filter_interval_i (config_q.filter_interval),
@@ -632,6 +637,7 @@ module tk_frontend
   assign mon_gated_o         = gated;
   assign mon_forced_o        = forced;
   assign mon_wdog_trip_o     = wdog_trip;
+  assign mon_uoc_data_en_o   = u_uop_cache.u_data.bank_clk_en;
 `endif
 
   // ASSERTIONS

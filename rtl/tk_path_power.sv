@@ -21,6 +21,7 @@ module tk_path_power
     input logic legacy_idle_i,   // nothing in the legacy issue queue, icache pipeline, fetch buffer, aligner or decoder
     input logic miss_open_i,  // an icache miss is open, a poisoned one included
     input logic fill_write_i,  // a fill writes the icache data RAMs this cycle
+    input logic stream_mode_i,  // the path controller is in stream mode
 
     // ENABLES
     output logic ic_data_en_o,  // clock enable of the icache data RAMs
@@ -28,6 +29,7 @@ module tk_path_power
     output logic i1_allow_o,    // the legacy issue queue may start I1 this cycle
     output logic wake_first_o,  // first cycle I1 is allowed again, ahead of a snoop
     output logic gated_o,       // the legacy path is gated this cycle (STATUS and CNT_GATED_CYCLES)
+    output logic uoc_data_en_o, // clock enable of the micro-op cache data banks
 
     // WATCHDOG
     input  logic rename_ready_i,
@@ -170,6 +172,26 @@ module tk_path_power
   assign i1_allow_o   = i1_allow_q;
   assign gated_o      = !legacy_en_q;
 
+  // MICRO-OP CACHE DATA BANKS
+  // The banks run in stream mode and in the cycle after U1 sends a block to
+  // the micro-op cache, which is the cycle of that block's first bank read.
+  // In legacy mode only the data banks' own queued reads and build writes
+  // clock them, so the switch back adds no cycle and needs no settle time.
+  logic uoc_data_en_q;
+  logic uoc_data_en_d;
+
+  assign uoc_data_en_d = !gate_en_i || stream_hit_i || (stream_mode_i && !legacy_send_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uoc_data_en_q <= 1'b0;
+    end else begin
+      uoc_data_en_q <= uoc_data_en_d;
+    end
+  end
+
+  assign uoc_data_en_o = uoc_data_en_q;
+
   // FIRST I1 AFTER A WAKE
   logic allow_last_q;
 
@@ -280,6 +302,13 @@ module tk_path_power
   `TK_ASSERT(first_allow_after_wake_a, wake_first_o |-> $past(state_q != POWER_AWAKE))
   `TK_ASSERT(gated_matches_state_a, gated_o == (state_q == POWER_ASLEEP))
 
+  // Micro-op cache data banks
+  `TK_ASSERT(uoc_data_after_hit_a, stream_hit_i |=> uoc_data_en_o)
+  `TK_ASSERT(uoc_data_in_stream_a, stream_mode_i |-> uoc_data_en_o)
+  `TK_ASSERT(uoc_data_ungated_a, !gate_en_i |=> uoc_data_en_o)
+  `TK_ASSERT(uoc_data_off_in_legacy_a, $past(gate_en_i && !stream_hit_i)
+                                       && gate_en_i && !stream_mode_i |-> !uoc_data_en_o)
+
   // Watchdog request and trips
   `TK_ASSERT_HOLD(resync_held_a, resync_q, resync_valid_i || redirect_i)
   `TK_ASSERT(resync_is_flush_a, resync_valid_i |-> flush_i)
@@ -294,7 +323,8 @@ module tk_path_power
              force_send_q && force_left_q != '0 && !trip |=> force_left_q == $past(force_left_q)
              - force_t'(1))
 
-  `TK_ASSERT_KNOWN(enables_known_a, {ic_data_en_o, legacy_en_o, i1_allow_o, wake_first_o, gated_o})
+  `TK_ASSERT_KNOWN(enables_known_a, {ic_data_en_o, legacy_en_o, i1_allow_o, wake_first_o, gated_o,
+                                     uoc_data_en_o})
   `TK_ASSERT_KNOWN(watchdog_known_a, {wdog_resync_o, forced_o, wdog_trip_o})
 
   `TK_COVER(wake_from_saturated_c, gated_o && legacy_send_i && streak_q == STREAK_MAX)

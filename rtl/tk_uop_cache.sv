@@ -11,6 +11,7 @@ module tk_uop_cache
     input logic rst_ni,
     input logic flush_i,
     input logic redirect_i,
+    input logic data_clk_en_i, // clock enable of the data banks from the path controller
 
     // CONFIGURATION
     input logic        uoc_en_i,
@@ -231,6 +232,7 @@ module tk_uop_cache
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .flush_i         (flush_i),
+      .clk_en_i        (data_clk_en_i),
       .req_valid_i     (read_valid_i),
       .req_i           (read_i),
       .req_ready_o     (read_ready_o),

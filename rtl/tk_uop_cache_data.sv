@@ -8,6 +8,7 @@ module tk_uop_cache_data
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
+    input logic clk_en_i, // the path controller's bank enable, beside the reads and writes below
 
     // READ REQUESTS
     input  logic     [1:0] req_valid_i,
@@ -216,6 +217,22 @@ module tk_uop_cache_data
     end
   end
 
+  // BANK CLOCK GATE
+  // A queued read or a build write clocks the banks whatever the path
+  // controller asks, so no access ever meets a gated bank. Every term comes
+  // from a flop, the build's write state included.
+  logic bank_clk_en;
+  logic bank_clk;
+
+  assign bank_clk_en = clk_en_i || count_q != '0 || wr_valid_i;
+
+  tk_clock_gate u_bank_gate (
+      .clk_i    (clk_i),
+      .en_i     (bank_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (bank_clk)
+  );
+
   // BANK ACCESS
   logic [BANKS-1:0]             bank_write;
   logic [BANKS-1:0]             bank_read_first;
@@ -244,7 +261,7 @@ module tk_uop_cache_data
         .DEPTH(ROWS),
         .WIDTH(LINE_W)
     ) u_bank (
-        .clk_i  (clk_i),
+        .clk_i  (bank_clk),
         .en_i   (bank_enable[bank]),
         .we_i   (bank_write[bank]),
         .addr_i (bank_row[bank]),
@@ -350,6 +367,8 @@ module tk_uop_cache_data
   `TK_ASSERT_KNOWN(wr_ready_known_a, wr_ready_o)
   `TK_ASSERT_KNOWN(pin_known_a, pin_valid_o)
   `TK_ASSERT_KNOWN(bank_enable_known_a, bank_enable)
+  `TK_ASSERT_KNOWN(bank_clk_en_known_a, bank_clk_en)
+  `TK_ASSERT(bank_access_clocked_a, bank_enable != '0 |-> bank_clk_en)
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_checks
     `TK_ASSERT(write_meets_no_read_a,
@@ -369,6 +388,8 @@ module tk_uop_cache_data
   `TK_COVER(bank_conflict_c,
             issue_first && second_valid && !issue_second && second_bank == first_bank)
   `TK_COVER(queue_full_c, count_q == count_t'(DEPTH))
+  `TK_COVER(write_in_gated_mode_c, write_valid && !clk_en_i)
+  `TK_COVER(read_in_gated_mode_c, issue_first && !clk_en_i)
 `endif
 
 endmodule
