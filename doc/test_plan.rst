@@ -499,6 +499,23 @@ a gated path.
        STATUS read while the loop runs with exits that trip the watchdog.
        Its gated and forced bits must equal the monitor's in the cycle the
        read was taken, and each of the three fields must be seen set
+   * - ``power_uoc_bank_legacy``
+     - the hot loop with UOC_EN clear, then eight rounds forced to the legacy
+       path and freed. With UOC_EN clear the micro-op cache data banks must
+       never be clocked and nothing may be built. While forced, the banks may
+       be clocked in at most three cycles for each build or abort, and the
+       first round must build. The first cache block of every free phase must
+       be a cold hit (sent while the banks were gated) on the hot block,
+       built while forced
+   * - ``power_uoc_bank_wake``
+     - the loop kernel with 3% planted mispredictions and rename stalled 30%
+       of cycles, forced to the legacy path and freed at random intervals.
+       At least 40 cold hits must occur and at least 40 must be delivered
+       from the cache as the first block after legacy micro-ops
+   * - ``power_uoc_bank_duty``
+     - the loop kernel, or a kernel given with ``--commits``; prints the
+       share of legacy-mode and stream-mode cycles in which the banks are
+       clocked
 
 The stream is a function of the blocks taken, so ``power_gating_stream``
 compares two runs only when they take the same blocks. Planted
@@ -508,6 +525,11 @@ ones. A misprediction that ends a block between a lui and its addi
 legitimately delivers the two unfused, and rename's redirect then starts a
 block at the addi. Each run still matched the model. The test therefore
 plants none and checks that both runs took the same blocks.
+
+The three ``power_uoc_bank`` tests watch the data banks' clock enable
+(``mon_uoc_data_en_o``) and U1's sends. A block sent to the micro-op cache
+must find the banks clocked in the next cycle, and stream mode must keep
+them clocked.
 
 Every run also checks the watchdog from the ports. A trip needs LIMIT
 cycles in which rename is ready and takes nothing, so the harness counts

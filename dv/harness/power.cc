@@ -243,6 +243,129 @@ void unrelated_snoops(Bench& bench, unsigned every) {
   bench.send_snoop(line);
 }
 
+// MICRO-OP CACHE DATA BANK MONITOR
+// Reads the banks' clock enable and U1's sends before each clock edge, and
+// keeps the path controller's mode from the sends. A block sent to the
+// micro-op cache has its first line read in the next cycle, so the banks
+// must be clocked then, and stream mode always clocks them. A cold hit is a
+// block sent to the micro-op cache while the banks are gated, which is
+// always a switch from legacy mode.
+//
+// A cycle that sends a hit and a legacy block is told apart by
+// mon_legacy_switch_o. In stream mode that leaves a legacy block followed by
+// a hit taken target unresolved, and the monitor takes it as legacy mode, so
+// its stream mode never claims more than the design's.
+class BankMonitor {
+ public:
+  explicit BankMonitor(Bench& bench) : bench_(bench) {}
+
+  bool enabled = false;
+  bool stream = false;  // mode in this cycle
+  bool hit = false;
+  bool flush = false;
+  uint64_t cycles[2] = {0, 0};  // by mode, legacy then stream
+  uint64_t enabled_cycles[2] = {0, 0};
+  uint64_t hits = 0;
+  uint64_t cold_hits = 0;
+  uint64_t violations = 0;
+  std::string first_violation;
+  std::function<void()> on_cold_hit;
+
+  void sample() {
+    Vtk_frontend& d = bench_.dut();
+    if (!d.rst_ni) {
+      stream = false;
+      hit_last_ = false;
+      return;
+    }
+    uint64_t now = bench_.now();
+    enabled = d.mon_uoc_data_en_o;
+    hit = d.mon_stream_hit_o;
+    flush = d.redirect_valid_i || d.resync_valid_o;
+    bool send = d.mon_legacy_send_o;
+    cycles[stream]++;
+    if (enabled) enabled_cycles[stream]++;
+    if (hit_last_ && !enabled)
+      violate("a block sent to the micro-op cache at cycle " + std::to_string(now - 1) +
+              " met gated data banks at cycle " + std::to_string(now));
+    if (stream && !enabled) violate("the data banks are gated in stream mode at cycle " + std::to_string(now));
+    if (hit) hits++;
+    if (hit && !enabled) {
+      cold_hits++;
+      if (on_cold_hit) on_cold_hit();
+    }
+    if (hit && send)
+      stream = !d.mon_legacy_switch_o;
+    else if (hit)
+      stream = true;
+    else if (send)
+      stream = false;
+    hit_last_ = hit;
+  }
+
+  static double share(uint64_t part, uint64_t whole) { return whole ? 100.0 * double(part) / double(whole) : 0.0; }
+
+  void print(const char* name) const {
+    std::printf("BANKDUTY %s: data banks clocked in %.1f%% of %" PRIu64 " legacy-mode cycles and %.1f%% of %" PRIu64
+                " stream-mode cycles, %.1f%% overall; %" PRIu64 " cold hits of %" PRIu64 " blocks sent to the cache\n",
+                name, share(enabled_cycles[0], cycles[0]), cycles[0], share(enabled_cycles[1], cycles[1]), cycles[1],
+                share(enabled_cycles[0] + enabled_cycles[1], cycles[0] + cycles[1]), cold_hits, hits);
+  }
+
+  void check() const {
+    if (violations)
+      bench_.fail(std::to_string(violations) + " cycles broke the data bank clock rules; first: " + first_violation);
+  }
+
+ private:
+  void violate(const std::string& what) {
+    if (!violations) first_violation = what;
+    violations++;
+  }
+
+  Bench& bench_;
+  bool hit_last_ = false;
+};
+
+// Counts the blocks that a switch back to the micro-op cache delivers: a
+// cache block whose micro-ops follow legacy ones on the correct path. One
+// that follows a cold hit, with no flush between, read banks that the hit
+// itself woke.
+struct SwitchCount {
+  int last_path = -1;
+  unsigned last_seq = ~0u;
+  uint64_t cold_pending = 0;
+  uint64_t switches = 0;
+  uint64_t cold_switches = 0;
+  uint64_t cold_uops = 0;
+  bool in_cold_block = false;
+
+  void flush() {
+    cold_pending = 0;
+    last_path = -1;
+    in_cold_block = false;
+  }
+
+  void uop(unsigned path, const Block& block) {
+    bool new_block = block.seq != last_seq;
+    if (path == 1 && new_block) {
+      in_cold_block = false;
+      if (last_path == 0) {
+        switches++;
+        if (cold_pending) {
+          cold_pending--;
+          cold_switches++;
+          in_cold_block = true;
+        }
+      }
+    }
+    if (path == 1 && in_cold_block) cold_uops++;
+    if (path == 0) in_cold_block = false;
+    last_path = int(path);
+    last_seq = block.seq;
+  }
+};
+
 }  // namespace
 
 // MISS BOUND
@@ -864,6 +987,271 @@ void power_registers(Bench& bench) {
   if (seen->mismatches) bench.fail(std::to_string(seen->mismatches) + " STATUS reads disagree: " + seen->first);
   if (!seen->stream || !seen->gated || !seen->forced)
     bench.fail("STATUS never showed every field set (stream mode, gated and forced)");
+}
+
+// MICRO-OP CACHE DATA BANKS IN LEGACY MODE
+// The hot loop of power.S with the cache off, then in turns forced to the
+// legacy path and free. With the cache off the data banks must never be
+// clocked. While forced, the loop's one build writes its lines into gated
+// banks, which may then be clocked only for those writes, at most three
+// lines for each entry built. The loop's other builds are duplicates, which
+// are dropped before they write. Once freed, the hot block is probed as a
+// taken target, hits the entry built while forced and switches with the
+// banks still gated, so the first cache block of every free phase is a cold
+// hit whose micro-ops the stream check compares.
+void power_uoc_bank_legacy(Bench& bench) {
+  need_uoc(bench);
+  const unsigned kRounds = 8;
+  const uint64_t kCtrlOff = 0x6;     // GATE_EN and FILTER_EN
+  const uint64_t kCtrlForced = 0xf;  // and UOC_EN and FORCE_LEGACY
+  const size_t kPhase = 2000;        // instructions of each phase
+  const std::vector<unsigned> runs = {40, 25, 60, 12};
+  Symbols symbols = symbols_of(bench);
+  uint64_t hot_pc = symbol_of(bench, symbols, "pw_hot");
+  bench.use_trace(hot_trace(bench, symbols, runs, 2 * kPhase * (kRounds + 2) + 20000));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0.2;
+  arm_exit(bench, symbols);
+
+  enum class Phase { kStart, kOff, kForced, kFree, kDone };
+  struct State {
+    Phase phase = Phase::kStart;
+    bool changing = false;  // counters being read and CTRL written
+    bool freeing = false;   // the CTRL write that frees the path is on its way
+    bool drained = false;   // the banks were seen gated in this forced phase
+    size_t commit_at = 0;   // commit count when the phase's CTRL took effect
+    unsigned round = 0;
+    uint64_t builds = 0;    // CNT_UOC_BUILDS at the last phase change
+    uint64_t off_cycles = 0, off_enabled = 0, off_hits = 0, off_builds = 0;
+    uint64_t forced_enabled = 0, forced_hits = 0, forced_builds = 0;
+    uint64_t first_enabled = 0, first_builds = 0;  // first forced phase
+    uint64_t cold_since_free = 0;
+    bool free_cache_seen = false;
+    bool in_first = false;  // micro-ops of the free phase's first cache block still coming
+    unsigned free_seq = 0;
+    uint64_t cold_rounds = 0, cold_uops = 0;
+    std::string error;
+  };
+  auto state = std::make_shared<State>();
+  auto fail_once = [state](const std::string& message) {
+    if (state->error.empty()) state->error = message;
+  };
+  BankMonitor banks(bench);
+
+  // A phase change reads CNT_UOC_BUILDS, settles the phase that ends and
+  // then writes CTRL. The new phase starts when the write is answered.
+  auto change = [&bench, state, fail_once](Phase next, uint64_t ctrl) {
+    State& s = *state;
+    s.changing = true;
+    s.freeing = next == Phase::kFree;
+    bench.read_register(reg::kUocBuilds, [&bench, state, fail_once, next, ctrl](uint64_t value, bool) {
+      State& s = *state;
+      uint64_t built = value - s.builds;
+      s.builds = value;
+      if (s.phase == Phase::kOff) s.off_builds += built;
+      if (s.phase == Phase::kForced) {
+        s.forced_builds += built;
+        if (s.round == 0) s.first_builds = built;
+        if (s.round == 0) s.first_enabled = s.forced_enabled;
+      }
+      bench.write_register(reg::kCtrl, ctrl, [&bench, state, next](uint64_t, bool) {
+        State& s = *state;
+        s.phase = next;
+        s.changing = false;
+        s.drained = false;
+        s.commit_at = bench.commit();
+        s.free_cache_seen = false;
+        bench.predictor_hold = false;
+      });
+    });
+  };
+
+  bench.on_sample = [&bench, &banks, state, fail_once] {
+    State& s = *state;
+    banks.sample();
+    if (s.changing) return;
+    if (s.phase == Phase::kOff) {
+      s.off_cycles++;
+      if (banks.enabled) s.off_enabled++;
+      if (banks.hit) s.off_hits++;
+      if (banks.enabled)
+        fail_once("the data banks are clocked at cycle " + std::to_string(bench.now()) + " with UOC_EN clear");
+    } else if (s.phase == Phase::kForced) {
+      // The reads left from the free phase drain first.
+      if (!banks.enabled) s.drained = true;
+      if (banks.enabled && s.drained) s.forced_enabled++;
+      if (banks.hit) s.forced_hits++;
+    }
+  };
+  banks.on_cold_hit = [state] {
+    if (state->freeing) state->cold_since_free++;
+  };
+  bench.on_uop = [&bench, state, fail_once, hot_pc](const ModelUop&, const Block& block, bool correct) {
+    State& s = *state;
+    if (!correct || !s.freeing) return;
+    if (bench.last_path() != 1) {
+      s.in_first = false;
+      return;
+    }
+    if (!s.free_cache_seen) {
+      s.free_cache_seen = true;
+      s.in_first = true;
+      s.free_seq = block.seq;
+      if (s.cold_since_free == 0)
+        fail_once("the first cache block of free phase " + std::to_string(s.round) + " came without a cold hit");
+      else
+        s.cold_rounds++;
+      if (block.start_pc != hot_pc)
+        fail_once("the first cache block of free phase " + std::to_string(s.round) + " starts at " +
+                  hex(block.start_pc) + ", not at the hot block");
+    }
+    if (block.seq != s.free_seq) s.in_first = false;
+    if (s.in_first) s.cold_uops++;
+  };
+  bench.on_cycle = [&bench, state, change, kPhase, kRounds, kCtrlOff, kCtrlForced] {
+    State& s = *state;
+    if (s.changing || s.phase == Phase::kDone) return;
+    if (s.phase == Phase::kStart) {
+      // Nothing is fetched before UOC_EN is clear, so nothing is built.
+      bench.predictor_hold = true;
+      s.changing = true;
+      bench.write_register(reg::kCtrl, kCtrlOff, [&bench, state](uint64_t, bool) {
+        state->phase = Phase::kOff;
+        state->changing = false;
+        state->commit_at = bench.commit();
+        bench.predictor_hold = false;
+      });
+      return;
+    }
+    if (bench.commit() < s.commit_at + kPhase) return;
+    if (s.phase == Phase::kOff) {
+      change(Phase::kForced, kCtrlForced);
+    } else if (s.phase == Phase::kForced) {
+      s.cold_since_free = 0;
+      change(Phase::kFree, kCtrlDefault);
+    } else if (s.phase == Phase::kFree && s.free_cache_seen) {
+      s.round++;
+      if (s.round < kRounds) {
+        change(Phase::kForced, kCtrlForced);
+      } else {
+        s.phase = Phase::kDone;
+        s.freeing = false;
+        bench.end_trace(bench.commit() + 500);
+      }
+    }
+  };
+  bench.execute("power_uoc_bank_legacy");
+  banks.print("power_uoc_bank_legacy");
+  const State& s = *state;
+  std::printf("power_uoc_bank_legacy: UOC_EN clear %" PRIu64 " cycles, %" PRIu64 " clocked, %" PRIu64
+              " builds; forced %" PRIu64 " clocked cycles for %" PRIu64 " builds (first round %" PRIu64
+              " cycles, %" PRIu64 " builds); %" PRIu64 " free phases opened by a cold hit, %" PRIu64
+              " micro-ops in their first cache blocks\n",
+              s.off_cycles, s.off_enabled, s.off_builds, s.forced_enabled, s.forced_builds, s.first_enabled,
+              s.first_builds, s.cold_rounds, s.cold_uops);
+  banks.check();
+  if (!s.error.empty()) bench.fail(s.error);
+  if (s.round < kRounds) bench.fail("only " + std::to_string(s.round) + " rounds ran");
+  if (s.off_cycles == 0) bench.fail("no cycle was checked with UOC_EN clear");
+  if (s.off_hits) bench.fail("a block hit with UOC_EN clear");
+  if (s.off_builds) bench.fail(std::to_string(s.off_builds) + " entries were built with UOC_EN clear");
+  if (s.forced_hits) bench.fail("a block hit with FORCE_LEGACY set");
+  if (s.first_builds == 0) bench.fail("nothing was built in the first forced phase");
+  if (s.first_enabled == 0) bench.fail("the data banks were never clocked for the first forced phase's builds");
+  if (s.forced_enabled > 3 * s.forced_builds)
+    bench.fail("the data banks were clocked in " + std::to_string(s.forced_enabled) +
+               " forced cycles, more than three lines for each of " + std::to_string(s.forced_builds) + " builds");
+  if (s.cold_rounds != kRounds)
+    bench.fail(std::to_string(s.cold_rounds) + " of " + std::to_string(kRounds) + " free phases began with a cold hit");
+}
+
+// The loop kernel of power.S with planted mispredictions and rename stalls,
+// forced to the legacy path and freed at random intervals, so that switches
+// back to the micro-op cache meet queued reads, packer back-pressure and
+// gated banks in every mix. Every block sent to the cache must find the
+// banks clocked in the next cycle, stream mode must keep them clocked, and
+// enough cold hits must be delivered from the cache.
+void power_uoc_bank_wake(Bench& bench) {
+  need_uoc(bench);
+  const uint64_t kMinimum = 40;
+  const uint64_t kCtrlForced = kCtrlDefault | 0x8;
+  Symbols symbols = symbols_of(bench);
+  uint64_t kernel = symbol_of(bench, symbols, "pw_kernel");
+  Trace trace;
+  auto random = std::make_shared<Random>(bench.options.seed * 7919 + 3);
+  walk(trace, bench.program, kernel, 60000, [random](uint64_t, uint64_t) { return random->chance(0.85); });
+  bench.use_trace(trace);
+  bench.options.mispredict = 0.03;
+  bench.options.rename_stall = 0.3;
+
+  BankMonitor banks(bench);
+  SwitchCount switches;
+  struct State {
+    bool forced = false;
+    bool writing = false;
+    uint64_t next = 200;
+    uint64_t toggles = 0;
+  };
+  auto state = std::make_shared<State>();
+  banks.on_cold_hit = [&switches] { switches.cold_pending++; };
+  bench.on_sample = [&banks, &switches] {
+    banks.sample();
+    if (banks.flush) switches.flush();
+  };
+  bench.on_uop = [&bench, &switches](const ModelUop&, const Block& block, bool correct) {
+    if (correct) switches.uop(bench.last_path(), block);
+  };
+  bench.on_cycle = [&bench, state, kCtrlForced] {
+    State& s = *state;
+    if (s.writing || bench.now() < s.next) return;
+    s.writing = true;
+    s.forced = !s.forced;
+    bench.write_register(reg::kCtrl, s.forced ? kCtrlForced : kCtrlDefault, [&bench, state](uint64_t, bool) {
+      state->writing = false;
+      state->toggles++;
+      state->next = bench.now() + (state->forced ? bench.random.range(30, 200) : bench.random.range(60, 600));
+    });
+  };
+  bench.execute("power_uoc_bank_wake");
+  banks.print("power_uoc_bank_wake");
+  std::printf("power_uoc_bank_wake: %" PRIu64 " CTRL toggles, %" PRIu64 " switches back to the cache delivered, %" PRIu64
+              " of them after a cold hit with %" PRIu64 " micro-ops\n",
+              state->toggles, switches.switches, switches.cold_switches, switches.cold_uops);
+  banks.check();
+  if (banks.cold_hits < kMinimum)
+    bench.fail("only " + std::to_string(banks.cold_hits) + " cold hits, " + std::to_string(kMinimum) + " wanted");
+  if (switches.cold_switches < kMinimum)
+    bench.fail("only " + std::to_string(switches.cold_switches) + " cold hits were delivered from the cache, " +
+               std::to_string(kMinimum) + " wanted");
+}
+
+// The data bank clock duty of a program. With --commits it runs that
+// program's trace as a kernel run does, and otherwise the loop kernel of
+// power.S. The monitor's rules hold throughout.
+void power_uoc_bank_duty(Bench& bench) {
+  std::string name = bench.options.elf;
+  size_t slash = name.find_last_of('/');
+  if (slash != std::string::npos) name = name.substr(slash + 1);
+  if (name.size() > 4 && name.compare(name.size() - 4, 4, ".elf") == 0) name.resize(name.size() - 4);
+  if (!bench.options.commits.empty()) {
+    std::string error;
+    if (!bench.load(error)) bench.fail(error);
+  } else {
+    Symbols symbols = symbols_of(bench);
+    Trace trace;
+    auto random = std::make_shared<Random>(bench.options.seed * 104729 + 5);
+    walk(trace, bench.program, symbol_of(bench, symbols, "pw_kernel"), 40000,
+         [random](uint64_t, uint64_t) { return random->chance(0.9); });
+    bench.use_trace(trace);
+  }
+  BankMonitor banks(bench);
+  bench.on_sample = [&banks] { banks.sample(); };
+  bench.execute("power_uoc_bank_duty");
+  banks.print(name.c_str());
+  banks.check();
+  if (bench.options.uoc && banks.hits == 0) bench.fail("no block was sent to the micro-op cache");
+  if (!bench.options.uoc && banks.enabled_cycles[0] + banks.enabled_cycles[1] != 0)
+    bench.fail("the data banks were clocked with the micro-op cache off");
 }
 
 }  // namespace harness

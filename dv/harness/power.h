@@ -11,5 +11,8 @@ void power_watchdog(Bench& bench);
 void power_wdog_redirect(Bench& bench);
 void power_gating_stream(Bench& bench);
 void power_registers(Bench& bench);
+void power_uoc_bank_legacy(Bench& bench);
+void power_uoc_bank_wake(Bench& bench);
+void power_uoc_bank_duty(Bench& bench);
 
 }  // namespace harness
