@@ -973,7 +973,8 @@ The micro-op cache data banks have a clock gate of their own. With
 ``GATE_EN`` set they are clocked in stream mode, in the cycle after U1 sends
 a block to the micro-op cache, while a read of theirs is queued and in every
 cycle in which a build writes a line. In legacy mode they are otherwise
-gated, and ``UOC_EN`` clear keeps them gated throughout. A block that
+gated, so with ``UOC_EN`` clear they stay gated once the reads of the last
+hits are done. A block that
 switches the path back to the micro-op cache has its first line read in the
 cycle after U1 sends it, when the banks are already clocked, so the switch
 costs no cycle. With ``GATE_EN`` clear the banks are always clocked.
