@@ -90,11 +90,25 @@ two sequence numbers are consecutive, and neither block carries a fault. The
 FTQ computes ``pair_next`` when it fills its presentation registers, from the
 physical windows of a block and the next block in FTQ order. It is set when
 the two lie in one 64-byte line, or when their lines have opposite set parity
-(PA bit 6) and their windows sit in opposite data banks (PA bit 5). Because
-only U1's legacy blocks enter the queue, a taken target whose probe hits is
-never fetched inside a pair. The FTQ leaves the handoff fields of
-``fetch_t`` at 0 and U1 fills them in (``after_uoc``, ``uoc_carry``,
-``uoc_carry_bits``, ``uoc_carry_ptr``).
+(PA bit 6) and their windows sit in opposite data banks (PA bit 5). A block
+that waits in the FTQ's slot 0 is compared again when its next block is
+loaded behind it, so its flag can rise while it waits and is exact whenever
+both FTQ slots are valid. Every other field of a waiting slot 0 holds. A
+block that U1 takes from slot 1 keeps the flag it was loaded with, which is
+clear when its next block had not been translated by then, so that pair is
+lost (seen after redirects). Because only U1's legacy blocks enter the
+queue, a taken target whose probe hits is never fetched inside a pair. The
+FTQ leaves the handoff fields of ``fetch_t`` at 0 and U1 fills them in
+(``after_uoc``, ``uoc_carry``, ``uoc_carry_bits``, ``uoc_carry_ptr``).
+
+A pair always starts at the head of the queue. A block that could pair with
+the block before it or with the one after it therefore pairs with the one
+before it, unless that block entered I1 alone. In a loop of blocks A, B and
+C in which A and B pair, B and C pair and C and A collide, one pair forms
+each iteration, and it is (A, B) unless A enters I1 alone. A enters alone
+when B is not yet queued or the cache holds one credit. When the aligner is
+the bottleneck, credits come back one window at a time, so B then enters
+alone as well.
 
 Instruction cache to aligner
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -226,7 +226,8 @@ module tk_ftq
   logic third_pairable;
   logic pair_read01;
   logic pair_read12;
-  logic pair_kept_read0;
+  logic pair_slot0_read0;
+  logic pair_slot1_read0;
   logic [SLOTS-1:0] take;
   logic stop_q;  // a faulted block was presented
   logic stop_d;
@@ -558,7 +559,9 @@ module tk_ftq
   // physical window and that of the next block, which is read one port
   // further. Two blocks pair in I1 when they lie in one line, or their lines
   // differ in set parity (PA bit 6) and their windows in data bank (PA bit
-  // 5). Slot 0 keeps its flag while it waits, and only slot 1 is refreshed.
+  // 5). A block kept in slot 0 is compared again with the block loaded behind
+  // it. Its next block may not have been translated when the flag was first
+  // formed, and a flag left clear then would lose the pair for good.
   assign third_index = present_q[INDEX_W-1:0] + index_t'(2);
   assign third_pa_window = {
     entry_xlate_q[third_index].ppn, block_q[third_index].window[VPN_LSB-1:0]
@@ -571,7 +574,11 @@ module tk_ftq
   assign pair_read12 = read_avail[1] && !read_faulted[1] && third_pairable && windows_pair(
       read_fetch[1].pa_window, third_pa_window
   );
-  assign pair_kept_read0 = read_avail[0] && !read_faulted[0] && slot_q[1].fault == FAULT_NONE &&
+  assign pair_slot0_read0 = read_avail[0] && !read_faulted[0] && slot_q[0].fault == FAULT_NONE &&
+      windows_pair(
+      slot_q[0].pa_window, read_fetch[0].pa_window
+  );
+  assign pair_slot1_read0 = read_avail[0] && !read_faulted[0] && slot_q[1].fault == FAULT_NONE &&
       windows_pair(
       slot_q[1].pa_window, read_fetch[0].pa_window
   );
@@ -599,6 +606,7 @@ module tk_ftq
       outcome_read[n]  = '0;
       if (outcome_kept[n] == 2'b01 || outcome_kept[n] == 2'b10) begin
         outcome_slot[n][0]           = outcome_kept[n][0] ? slot_q[0] : slot_q[1];
+        outcome_slot[n][0].pair_next = outcome_kept[n][0] ? pair_slot0_read0 : pair_slot1_read0;
         outcome_valid[n][0]          = 1'b1;
         outcome_slot[n][1]           = read_fetch[0];
         outcome_slot[n][1].pair_next = pair_read01;
@@ -613,7 +621,7 @@ module tk_ftq
         outcome_valid[n][1]          = read_avail[1];
         outcome_read[n]              = read_avail;
       end else begin
-        outcome_slot[n][1].pair_next = pair_kept_read0;
+        outcome_slot[n][1].pair_next = pair_slot1_read0;
       end
     end
 
@@ -746,6 +754,7 @@ module tk_ftq
   logic [PRED_WIDTH-1:0] pred_shape_ok;
   va_t [PRED_WIDTH-1:0] sequential_pc;
   logic [VPN_W+ASID_W:0] itlb_request;
+  fetch_t present_held;  // slot 0 without its pair flag, which may rise while it waits
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -766,6 +775,11 @@ module tk_ftq
   assign sequential_pc[0] = {prev_window_q + va_window_t'(1), WINDOW_OFFSET_W'(0)};
   assign sequential_pc[1] = {enq_block[0].window + va_window_t'(1), WINDOW_OFFSET_W'(0)};
   assign itlb_request = {itlb_req_vpn_o, itlb_req_asid_o, itlb_req_xlate_o};
+
+  always_comb begin
+    present_held = present_o[0];
+    present_held.pair_next = 1'b0;
+  end
 
   // Predictor contract
   for (genvar k = 0; k < PRED_WIDTH; k++) begin : g_pred_check
@@ -797,14 +811,17 @@ module tk_ftq
   `TK_ASSERT(TakeOnlyPresented, (present_take_i & ~present_valid_o) == '0)
   `TK_ASSERT(TakeSecondWithFirst, present_take_i[1] |-> present_take_i[0])
   `TK_ASSERT(PresentHold, present_valid_o[0] && !take[0] && !flush_i |=> present_valid_o[0])
-  `TK_ASSERT(PresentStable, present_valid_o[0] && !take[0] && !flush_i |=> $stable(present_o[0]))
+  `TK_ASSERT(PresentStable, present_valid_o[0] && !take[0] && !flush_i |=> $stable(present_held))
+  `TK_ASSERT(
+      PairFlagOnlyRises,
+      present_valid_o[0] && !take[0] && !flush_i && present_o[0].pair_next |=> present_o[0].pair_next)
   `TK_ASSERT(TakeInOrder, take[0] |-> present_o[0].seq == issue_expect_q)
   `TK_ASSERT(TakeNoneAfterFault, take[0] |-> !fault_issued_q)
   `TK_ASSERT(SecondNotAfterFault, present_valid_o[1] |-> present_o[0].fault == FAULT_NONE)
   `TK_ASSERT(
       PairFlagMatchesNext,
-      present_valid_o == 2'b11 && present_o[0].pair_next |-> present_o[1].fault == FAULT_NONE && windows_pair(
-      present_o[0].pa_window, present_o[1].pa_window))
+      present_valid_o == 2'b11 |-> present_o[0].pair_next == (present_o[1].fault == FAULT_NONE && windows_pair(
+      present_o[0].pa_window, present_o[1].pa_window)))
   `TK_ASSERT(PairFlagNoFault,
              present_valid_o[0] && present_o[0].pair_next |-> present_o[0].fault == FAULT_NONE)
   `TK_ASSERT_KNOWN(PresentValidKnown, present_valid_o)
