@@ -329,7 +329,9 @@ than three times, fails, since a case that never paired proves nothing.
        neighbours in PA
    * - ``pair_replay_older``, ``pair_replay_younger``
      - a pair whose older (younger) block's set also holds two other lines of
-       the loop, so its way prediction is always wrong
+       the loop, so its way prediction is always wrong. The block's data row
+       must be read in two ways within eight cycles of the pair entering I1
+       in at least three pairs, which shows the replay
    * - ``pair_double_miss``
      - both lines of a pair snooped out while rename holds the commit point
        in the fifteen windows ahead, and for 100 cycles after the acks; the
@@ -342,9 +344,12 @@ than three times, fails, since a case that never paired proves nothing.
        parity counter, ERRINFO and a refetch of the line must follow
    * - ``pair_snoop``
      - a snoop with new bytes of the older or the younger line, sent 0 to 2
-       cycles after the pair enters I1; it must resync before its ack
+       cycles after the pair enters I1; it must resync before its ack, and at
+       least two snoops of each line must be taken within two cycles of the
+       pair's I1 cycle
    * - ``pair_fence_i``
-     - a fence.i over new bytes 0 to 2 cycles after a pair enters I1
+     - a fence.i over new bytes 0 to 2 cycles after a pair enters I1; at
+       least two must be taken within two cycles of the pair's I1 cycle
    * - ``pair_redirect``
      - a redirect 1 to 12 cycles after a pair enters I1, three times at each
        offset, with planted mispredictions besides

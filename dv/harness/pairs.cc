@@ -21,6 +21,10 @@ using StartPair = std::pair<uint64_t, uint64_t>;
 
 constexpr unsigned kSeqCount = 64;
 constexpr uint64_t kMinPairs = 3;
+// A snoop or fence.i taken at most this many cycles after the cycle in which a
+// pair entered I1 meets the pair in I1 or I2.
+constexpr uint64_t kNearCycles = 2;
+constexpr unsigned kNearRounds = 2;
 
 // PAIR MONITOR PORT
 // The pair output is added by the two-block instruction cache. Until a build
@@ -379,6 +383,63 @@ void pair_page_cross(Bench& bench) {
   });
 }
 
+// REPLAY EVIDENCE
+// A block read in a mispredicted way is read again in another way of its
+// set, so its data row is read in two ways within a few cycles of the pair
+// entering I1. Only the watched block's data row of its own bank counts.
+struct ReplayWatch {
+  uint64_t cycle = ~uint64_t(0);  // I1 cycle of the watched pair
+  int bank = -1;
+  int row = -1;
+  std::set<int> ways;
+  bool seen = false;
+  uint64_t pairs = 0;
+  uint64_t replays = 0;
+};
+
+constexpr uint64_t kReplayCycles = 8;
+
+MonitorStep watch_replays(Bench& bench, std::shared_ptr<ReplayWatch> watch, const char* older, const char* younger,
+                          bool watch_older) {
+  return [&bench, watch, older, younger, watch_older](PairMonitor& monitor, const Symbols& symbols) {
+    uint64_t older_pc = at(bench, symbols, older);
+    uint64_t younger_pc = at(bench, symbols, younger);
+    monitor.on_pair = [&bench, watch, older_pc, younger_pc, watch_older](const Block& first, const Block& second) {
+      if (first.start_pc != older_pc || second.start_pc != younger_pc) return;
+      if (watch->cycle != ~uint64_t(0) && bench.now() <= watch->cycle + kReplayCycles) return;
+      const Block& block = watch_older ? first : second;
+      uint64_t pa = bench.pa_of(block.context, block.start_pc);
+      watch->cycle = bench.now();
+      watch->bank = int((pa >> 5) & 1);
+      watch->row = int((pa >> 6) & 255);
+      watch->ways.clear();
+      watch->seen = false;
+      watch->pairs++;
+    };
+    bench.upset_hook = [&bench, watch](const char* name, int row, int) {
+      if (watch->cycle == ~uint64_t(0) || bench.now() > watch->cycle + kReplayCycles) return -1;
+      std::string text = name;
+      if (!Bench::is_icache_data(text) || row != watch->row || bank_of(text) != watch->bank) return -1;
+      watch->ways.insert(way_of(text));
+      if (watch->ways.size() > 1 && !watch->seen) {
+        watch->seen = true;
+        watch->replays++;
+      }
+      return -1;
+    };
+  };
+}
+
+MonitorStep require_replays(Bench& bench, std::shared_ptr<ReplayWatch> watch, const char* which) {
+  return [&bench, watch, which](PairMonitor&, const Symbols&) {
+    std::printf("%s: %" PRIu64 " pairs watched, %" PRIu64 " with the %s block's data row read in two ways\n",
+                bench.options.test.c_str(), watch->pairs, watch->replays, which);
+    if (watch->replays < kMinPairs)
+      bench.fail("the " + std::string(which) + " block of a pair was read again in another way only " +
+                 std::to_string(watch->replays) + " times, so its way prediction was seldom wrong");
+  };
+}
+
 // The way predictor of the older block's set always points at another line,
 // so the older block replays while the younger one reads the right way.
 void pair_replay_older(Bench& bench) {
@@ -386,7 +447,9 @@ void pair_replay_older(Bench& bench) {
   setup.start = "old_a";
   setup.odds = {{"old_loop", 0.97}};
   setup.wants = {{"old_a", "old_b"}};
-  placement(bench, "pair_replay_older", setup);
+  auto watch = std::make_shared<ReplayWatch>();
+  placement(bench, "pair_replay_older", setup, require_replays(bench, watch, "older"),
+            watch_replays(bench, watch, "old_a", "old_b", true));
 }
 
 void pair_replay_younger(Bench& bench) {
@@ -394,7 +457,9 @@ void pair_replay_younger(Bench& bench) {
   setup.start = "young_a";
   setup.odds = {{"young_loop", 0.97}};
   setup.wants = {{"young_a", "young_b"}};
-  placement(bench, "pair_replay_younger", setup);
+  auto watch = std::make_shared<ReplayWatch>();
+  placement(bench, "pair_replay_younger", setup, require_replays(bench, watch, "younger"),
+            watch_replays(bench, watch, "young_a", "young_b", false));
 }
 
 void pair_straddle(Bench& bench) {
@@ -659,8 +724,11 @@ void pair_snoop(Bench& bench) {
     uint64_t due = ~uint64_t(0);
     uint64_t line = 0;
     uint64_t accepted = 0;
+    uint64_t pair_cycle = 0;
     unsigned rounds = 0;
     unsigned younger_rounds = 0;
+    unsigned near[2] = {0, 0};  // snoops taken within two cycles of the pair's I1 cycle, older and younger line
+    std::map<uint64_t, unsigned> delays;
   };
   auto state = std::make_shared<State>();
   PairMonitor monitor(bench);
@@ -671,6 +739,7 @@ void pair_snoop(Bench& bench) {
     if (s.busy || bench.now() < s.since + 300 || bench.snoop_busy() || bench.trapped() || bench.finished()) return;
     if (older.line == younger.line || !older.correct || !younger.correct) return;
     s.busy = true;
+    s.pair_cycle = bench.now();
     bool young = s.rounds % 2;
     s.line = young ? younger.line : older.line;
     s.due = bench.now() + bench.random.range(0, 2);
@@ -686,7 +755,11 @@ void pair_snoop(Bench& bench) {
     bench.send_snoop(
         line,
         [&bench, state, line] {
-          state->accepted = bench.now();
+          State& t = *state;
+          t.accepted = bench.now();
+          uint64_t delay = t.accepted - t.pair_cycle;
+          t.delays[delay]++;
+          if (delay <= kNearCycles) t.near[t.rounds % 2]++;
           mutate_line(bench, line, bench.trace.initial);
         },
         [&bench, state, kRounds] {
@@ -704,9 +777,17 @@ void pair_snoop(Bench& bench) {
 
   bench.execute("pair_snoop");
   monitor.print("pair_snoop");
-  std::printf("pair_snoop: %u snoops, %u of the younger block's line\n", state->rounds, state->younger_rounds);
+  std::printf("pair_snoop: %u snoops, %u of the younger block's line, %u of the older and %u of the younger line "
+              "taken within %u cycles of the pair's I1 cycle, delays",
+              state->rounds, state->younger_rounds, state->near[0], state->near[1], unsigned(kNearCycles));
+  for (const auto& [delay, count] : state->delays) std::printf(" %" PRIu64 ":%u", delay, count);
+  std::printf("\n");
   monitor.require_port();
   if (state->rounds < kRounds) bench.fail("only " + std::to_string(state->rounds) + " snoops behind a pair");
+  for (unsigned young = 0; young < 2; young++)
+    if (state->near[young] < kNearRounds)
+      bench.fail("only " + std::to_string(state->near[young]) + " snoops of the " + (young ? "younger" : "older") +
+                 " line were taken while the pair was in I1 or I2");
 }
 
 // A fence.i requested in the cycle a pair enters I1 or up to two cycles
@@ -725,7 +806,11 @@ void pair_fence_i(Bench& bench) {
     bool busy = false;
     uint64_t since = 0;
     uint64_t due = ~uint64_t(0);
+    uint64_t pair_cycle = 0;
+    bool requested = false;
     unsigned rounds = 0;
+    unsigned near = 0;  // fence.i taken within two cycles of the pair's I1 cycle
+    std::map<uint64_t, unsigned> delays;
   };
   auto state = std::make_shared<State>();
   PairMonitor monitor(bench);
@@ -735,16 +820,25 @@ void pair_fence_i(Bench& bench) {
     State& s = *state;
     if (s.busy || bench.now() < s.since + 500 || bench.trapped() || bench.finished() || !bench.fence_idle()) return;
     s.busy = true;
+    s.pair_cycle = bench.now();
     s.due = bench.now() + bench.random.range(0, 2);
   };
 
+  // The fence.i shows as open from the cycle after the one it was taken in.
   bench.on_cycle = [&bench, state, lines, kRounds] {
     State& s = *state;
+    if (s.requested && !bench.fence_idle() && bench.fence_open()) {
+      s.requested = false;
+      uint64_t delay = bench.now() - 1 - s.pair_cycle;
+      s.delays[delay]++;
+      if (delay <= kNearCycles) s.near++;
+    }
     if (!s.busy || bench.now() < s.due) return;
     s.due = ~uint64_t(0);
     bench.rename_hold = true;
     for (uint64_t line : lines) mutate_line(bench, line, bench.trace.initial);
     bench.note("fence.i behind a pair");
+    s.requested = true;
     bench.request_fence_i([&bench, state, kRounds] {
       bench.redirect_now();
       bench.rename_hold = false;
@@ -758,8 +852,14 @@ void pair_fence_i(Bench& bench) {
 
   bench.execute("pair_fence_i");
   monitor.print("pair_fence_i");
+  std::printf("pair_fence_i: %u rounds, %u taken within %u cycles of the pair's I1 cycle, delays", state->rounds,
+              state->near, unsigned(kNearCycles));
+  for (const auto& [delay, count] : state->delays) std::printf(" %" PRIu64 ":%u", delay, count);
+  std::printf("\n");
   monitor.require_port();
   if (state->rounds < kRounds) bench.fail("only " + std::to_string(state->rounds) + " fence.i rounds");
+  if (state->near < kNearRounds)
+    bench.fail("only " + std::to_string(state->near) + " fence.i requests were taken while the pair was in I1 or I2");
 }
 
 // A redirect 1 to 12 cycles after a pair enters I1, so that it meets the
