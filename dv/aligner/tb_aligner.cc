@@ -12,11 +12,15 @@
 #include <vector>
 
 #include "Vtb_aligner.h"
+#include "../common/testbench.h"
 #include "tk_model.h"
 #include "verilated.h"
 #include "verilated_types.h"
 
 namespace {
+
+using tk::list_source;
+using Result = tk::TestResults;
 
 constexpr unsigned kAlignWidth = 5;
 constexpr unsigned kDecodeWidth = 4;
@@ -695,34 +699,11 @@ Item marker(Item::Kind kind, unsigned cycles = 0) {
   return item;
 }
 
-std::function<bool(Item&)> list_source(std::vector<Item> items) {
-  auto shared = std::make_shared<std::vector<Item>>(std::move(items));
-  auto index = std::make_shared<size_t>(0);
-  return [shared, index](Item& item) {
-    if (*index >= shared->size()) return false;
-    item = (*shared)[(*index)++];
-    return true;
-  };
-}
-
 // Runs sequential not-taken blocks from start to end.
 void sequential_items(std::vector<Item>& items, uint64_t start, uint64_t end) {
   for (uint64_t at = start; at < end; at = (at & ~uint64_t(31)) + 32)
     items.push_back(window_item(at, 15, false));
 }
-
-struct Result {
-  int tests = 0;
-  int failed = 0;
-  std::vector<std::string> failing;
-  void add(const std::string& name, bool good) {
-    ++tests;
-    if (!good) {
-      ++failed;
-      failing.push_back(name);
-    }
-  }
-};
 
 // DIRECTED TESTS
 void directed(Result& result, uint64_t seed) {

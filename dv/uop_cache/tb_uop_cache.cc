@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "Vtb_uop_cache.h"
+#include "../common/testbench.h"
 #include "uc_model.h"
 #include "verilated.h"
 
@@ -34,6 +35,8 @@ using uc::Key;
 using uc::Pointer;
 using uc::Tri;
 using uc::Uop;
+using tk::list_source;
+using Result = tk::TestResults;
 
 constexpr unsigned kSets = UC_SETS_PARAM;
 constexpr unsigned kWays = UC_WAYS_PARAM;
@@ -1439,16 +1442,6 @@ Item expect_bank(unsigned slot, unsigned bank, const std::string& what) {
   });
 }
 
-std::function<bool(Item&)> list_source(std::vector<Item> items) {
-  auto shared = std::make_shared<std::vector<Item>>(std::move(items));
-  auto index = std::make_shared<size_t>(0);
-  return [shared, index](Item& item) {
-    if (*index >= shared->size()) return false;
-    item = (*shared)[(*index)++];
-    return true;
-  };
-}
-
 Block make_block(uint64_t window, unsigned start, unsigned end, bool taken, bool carry = false,
                  bool sequential = false, unsigned asid = 1, bool xlate = true) {
   Block block;
@@ -1472,19 +1465,6 @@ void deliver(std::vector<Item>& items, const Block& block) {
   items.push_back(routed(block, Block::kUoc));
   items.push_back(marker(Item::kDrain));
 }
-
-struct Result {
-  int tests = 0;
-  int failed = 0;
-  std::vector<std::string> failing;
-  void add(const std::string& name, bool good) {
-    ++tests;
-    if (!good) {
-      ++failed;
-      failing.push_back(name);
-    }
-  }
-};
 
 struct Context {
   Result& result;
