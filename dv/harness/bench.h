@@ -237,6 +237,7 @@ class Bench {
     uint64_t due[2] = {0, 0};
     unsigned beats = 0;
     bool poisoned = false;
+    bool snooped = false;  // requested while a snoop of its line was open, so it may be poisoned
     bool fenced = false;  // outstanding at a fence.i, so never installed
     bool error_any = false;
     int error_beat = -1;

@@ -313,7 +313,7 @@ LineState Bench::line_state(uint64_t line) const {
 void Bench::fill_complete(const Fill& fill) {
   set_lines_[unsigned(fill.line & 255)].insert(fill.line);
   LineState state = (fill.poisoned || fill.fenced || fill.error_any) ? LineState::kAbsent : LineState::kPresent;
-  if (fence_window_ && state == LineState::kPresent) state = LineState::kMaybe;
+  if ((fence_window_ || fill.snooped) && state == LineState::kPresent) state = LineState::kMaybe;
   lines_[fill.line] = state;
   if (snoop_open_ && fill.line == snoop_line_) snoop_fill_seen_ = true;
 }
@@ -349,6 +349,8 @@ void Bench::l2_update() {
     if (head.error_beat == int(head.beats)) head.error_any = true;
     head.beats++;
     if (head.beats == 2) {
+      note("fill line " + hex(head.line) + " complete" +
+           (head.poisoned ? " (poisoned)" : head.snooped ? " (requested during its snoop)" : ""));
       fill_complete(head);
       fills_.pop_front();
     }
@@ -361,6 +363,9 @@ void Bench::l2_update() {
     Fill fill;
     fill.line = out_.l2_req_line;
     fill.accept = cycle_;
+    // The snoop's poison step may come after this request, and the design
+    // may then drop the fill, although L2 answers it with the new bytes.
+    fill.snooped = snoop_open_ && fill.line == snoop_line_;
     unsigned latency = options.l2_latency;
     unsigned spread = latency / 4;
     uint64_t delay = std::max<uint64_t>(1, latency - spread + random.range(0, 2 * spread));
@@ -397,8 +402,9 @@ void Bench::l2_update() {
     snoop_accept_ = cycle_;
     snoop_fill_seen_ = false;
     snoops_++;
-    note("snoop line " + hex(snoop_line_));
     LineState state = line_state(snoop_line_);
+    note("snoop line " + hex(snoop_line_) +
+         (state == LineState::kPresent ? " (present)" : state == LineState::kMaybe ? " (maybe present)" : " (absent)"));
     // A fence.i open at the same time may clear the line first.
     if (state == LineState::kPresent && fence_phase_ == Phase::kIdle) snoop_hits_min_++;
     if (state != LineState::kAbsent) snoop_hits_max_++;
