@@ -81,6 +81,12 @@ Runs
    * - ``smc-patch``, ``smc-patch-legacy``
      - self-modifying code with fence.i, snoops and parity upsets, cache on
        and off
+   * - ``mix-NAME``
+     - ten runs with settings the runs above leave out: L2 latencies of 1 to
+       400 cycles, up to a quarter of the blocks mispredicted, rename stalled
+       in up to 90% of cycles, snoops and upsets on other kernels, and the
+       self-modifying program with mispredictions (``MIX_RUNS`` in
+       dv/tests.mk gives each setting)
    * - ``ipc-NAME``
      - every kernel with the cache off and rename always ready, measuring
        instructions per cycle against 3.6

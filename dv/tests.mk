@@ -75,6 +75,30 @@ SMC_FLAGS := --elf sw/smc/patch.elf --commits $(SW_BUILD)/patch.commits --snoop-
 $(eval $(call harness_run,smc-patch,$(SMC_FLAGS) --uoc on,sw/smc/patch.elf $(SW_BUILD)/patch.commits))
 $(eval $(call harness_run,smc-patch-legacy,$(SMC_FLAGS) --uoc off,sw/smc/patch.elf $(SW_BUILD)/patch.commits))
 
+# RANDOM MIXES
+# Settings that the kernel runs above leave out: L2 latencies of 1 to 400
+# cycles, a quarter of the blocks mispredicted, rename stalled in most
+# cycles, and snoops and upsets on kernels other than sort and fusion.
+MIX_RANDOM := --seed $(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+MIX_RUNS := \
+	crc32-snoop-uoc:crc32:--uoc@on@--mispredict@0.1@--l2-latency@10@--rename-stall@0.1@--snoop-rate@0.005@--parity-inject@1e-4 \
+	collatz-snoop:collatz:--uoc@off@--mispredict@0.05@--l2-latency@3@--rename-stall@0.3@--snoop-rate@0.02@--parity-inject@1e-3 \
+	compressed-l2-fast-uoc:compressed:--uoc@on@--mispredict@0.25@--l2-latency@1@--rename-stall@0 \
+	memcpy-l2-slow:memcpy:--uoc@off@--mispredict@0.1@--l2-latency@400@--rename-stall@0.1@--snoop-rate@0.002 \
+	strings-stall-uoc:strings:--uoc@on@--mispredict@0.1@--l2-latency@60@--rename-stall@0.9@--parity-inject@1e-4 \
+	saxpy-snoop-uoc:saxpy:--uoc@on@--mispredict@0.1@--l2-latency@24@--rename-stall@0.1@--snoop-rate@0.02 \
+	saxpy-snoop:saxpy:--uoc@off@--mispredict@0.1@--l2-latency@24@--rename-stall@0.1@--snoop-rate@0.02 \
+	nops-mispredict:nops:--uoc@off@--mispredict@0.25@--l2-latency@24@--rename-stall@0.6@--parity-inject@1e-3 \
+	sort-l2-slow-uoc:sort:--uoc@on@--mispredict@0.05@--l2-latency@400@--rename-stall@0.3@--snoop-rate@0.005
+mix_name = $(word 1,$(subst :, ,$(1)))
+mix_kernel = $(word 2,$(subst :, ,$(1)))
+mix_flags = $(subst @, ,$(word 3,$(subst :, ,$(1))))
+$(foreach mix,$(MIX_RUNS),$(eval $(call harness_run,mix-$(call mix_name,$(mix)),\
+	$(call kernel_inputs,$(call mix_kernel,$(mix))) $(call mix_flags,$(mix)) $(MIX_RANDOM),\
+	$(call kernel_files,$(call mix_kernel,$(mix))))))
+$(eval $(call harness_run,mix-patch-mispredict,$(SMC_FLAGS) --uoc on --mispredict 0.1 --l2-latency 3 \
+	--rename-stall 0.3,sw/smc/patch.elf $(SW_BUILD)/patch.commits))
+
 # Rename is always ready and nothing is mispredicted. The ipc runs measure
 # the legacy path and the upc runs the micro-op cache.
 $(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,ipc-$(loop),\
