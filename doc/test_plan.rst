@@ -98,6 +98,10 @@ Runs
        parameters (see `Parameter builds`_)
    * - ``test-NAME``
      - the directed tests below
+   * - ``test-NAME-seedN``
+     - a directed test at a seed at which it failed in a campaign of seeds 1
+       to 40, kept so that the fault stays in view
+       (``test-uoc_straddle_snoop-seed8``)
 
 Target measurement
 ------------------

@@ -161,6 +161,11 @@ $(foreach test,$(DIRECTED_TESTS),$(eval $(call harness_run,test-$(call directed_
 	--test $(call directed_name,$(test)) --elf $(call directed_program,$(test)) --seed $(SEED) \
 	+verilator+seed+$(SEED),$(call directed_program,$(test)))))
 
+# Seeds at which a directed test failed in the random campaigns, pinned so
+# that the fault stays in view.
+$(eval $(call harness_run,test-uoc_straddle_snoop-seed8,--test uoc_straddle_snoop \
+	--elf $(HARNESS_CASES)/uoc.elf --seed 8 +verilator+seed+8,$(HARNESS_CASES)/uoc.elf))
+
 harness-runs: $(HARNESS_STATUS)
 param-runs: $(PARAM_STATUS)
 
@@ -170,6 +175,8 @@ param-runs: $(PARAM_STATUS)
 # is printed as well, so that a mended fault is seen and the run taken off
 # this list.
 KNOWN_FAILING_RUNS := test-pair_double_miss test-pair_straddle
+# The block after a block [15..15] is not cached for about 1,400 iterations.
+KNOWN_FAILING_RUNS += test-uoc_straddle_snoop-seed8
 
 # The runs go through a second make so that they use JOBS cores even when
 # the test target itself runs serially. The parameter builds stay out of

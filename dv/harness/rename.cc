@@ -56,7 +56,7 @@ void Bench::take_uop(const ModelUop& uop, unsigned path, unsigned slot) {
   if (want != uop)
     fail("micro-op stream, slot " + std::to_string(slot) + ": expected " + want.str() + ", seen " +
          uop_text(uop, path));
-  note("uop " + uop.str());
+  note("uop " + uop.str() + (path ? " uoc" : ""));
 
   // Nothing fetched before a snoop's ack, from a line it invalidated, may be
   // delivered after the ack. A partial marker is decoded from its first
