@@ -38,16 +38,15 @@ module tk_aligner_fetch_buffer #(
   end
 
   entry_t [  DEPTH-1:0] entry_q;
-  index_t               read_q;
-  index_t               write_q;
-  logic   [COUNT_W-1:0] count_q;
-  logic   [COUNT_W-1:0] count_d;
+  index_t               read;
+  index_t               write;
+  logic   [COUNT_W-1:0] count;
 
   // OCCUPANCY FLAGS
   // The bypass selects sit in front of the whole window, so they come from
   // flops of their own rather than from a compare on the count.
-  logic                 empty_q;  // count_q is 0
-  logic                 single_q;  // count_q is 1
+  logic                 empty_q;  // count is 0
+  logic                 single_q;  // count is 1
 
   // HEAD VIEW
   // The heads are the stored windows in order, then the windows arriving in
@@ -59,8 +58,8 @@ module tk_aligner_fetch_buffer #(
   take_t                pop_stored;
   take_t                pop_arrived;
 
-  assign stored_first = entry_q[read_q];
-  assign stored_second = entry_q[read_q+index_t'(1)];
+  assign stored_first = entry_q[read];
+  assign stored_second = entry_q[read+index_t'(1)];
   assign push_count = push_i[1] ? take_t'(2) : take_t'(push_i[0]);
   assign pop_count = pop_i[1] ? take_t'(2) : take_t'(pop_i[0]);
 
@@ -109,51 +108,71 @@ module tk_aligner_fetch_buffer #(
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < WIDTH; i++) begin
       if (store[i]) begin
-        entry_q[write_q+index_t'(i)] <= store_entry[i];
+        entry_q[write+index_t'(i)] <= store_entry[i];
       end
     end
   end
 
   // POINTERS
+  tk_aligner_ring #(
+      .DEPTH   (DEPTH),
+      .STEP_MAX(WIDTH)
+  ) u_ring (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .flush_i (flush_i),
+      .add_i   (store_count),
+      .remove_i(pop_stored),
+      .read_o  (read),
+      .write_o (write),
+      .count_o (count)
+  );
+
+  // FLAG UPDATE
+  // The pops come at the end of stage P, so the next flags are found for
+  // every pop count from the count and the pushes, and the pops only pick
+  // one. The count after a cycle is the count plus pushes less pops.
+  logic [COUNT_W:0] occupancy;
+  logic [  WIDTH:0] empty_after;
+  logic [  WIDTH:0] single_after;
+  logic             empty_d;
+  logic             single_d;
+
+  assign occupancy = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(push_count);
+
+  for (genvar p = 0; p <= WIDTH; p++) begin : g_after
+    assign empty_after[p]  = occupancy == (COUNT_W + 1)'(p);
+    assign single_after[p] = occupancy == (COUNT_W + 1)'(p + 1);
+  end
+
   always_comb begin
-    count_d = count_q + COUNT_W'(store_count) - COUNT_W'(pop_stored);
+    empty_d  = empty_after[pop_count];
+    single_d = single_after[pop_count];
     if (flush_i) begin
-      count_d = '0;
+      empty_d  = 1'b1;
+      single_d = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q   <= '0;
-      write_q  <= '0;
-      count_q  <= '0;
-      empty_q  <= 1'b1;
-      single_q <= 1'b0;
-    end else if (flush_i) begin
-      read_q   <= '0;
-      write_q  <= '0;
-      count_q  <= '0;
       empty_q  <= 1'b1;
       single_q <= 1'b0;
     end else begin
-      read_q   <= read_q + index_t'(pop_stored);
-      write_q  <= write_q + index_t'(store_count);
-      count_q  <= count_d;
-      empty_q  <= count_d == '0;
-      single_q <= count_d == COUNT_W'(1);
+      empty_q  <= empty_d;
+      single_q <= single_d;
     end
   end
 
-  assign count_o = count_q;
+  assign count_o = count;
 
   // ASSERTIONS
-  `TK_ASSERT(fetch_buffer_within_depth, count_q <= COUNT_W'(DEPTH))
   `TK_ASSERT(fetch_buffer_no_overflow,
-             !flush_i |-> count_q + COUNT_W'(store_count) <= COUNT_W'(DEPTH))
+             !flush_i |-> count + COUNT_W'(store_count) <= COUNT_W'(DEPTH))
   `TK_ASSERT(fetch_buffer_pop_valid, (pop_i & ~head_valid_o) == '0)
   `TK_ASSERT(fetch_buffer_pop_in_order, pop_i[1] |-> pop_i[0])
   `TK_ASSERT(fetch_buffer_push_in_order, push_i[1] |-> push_i[0])
-  `TK_ASSERT(fetch_buffer_empty_copy, empty_q == (count_q == '0))
-  `TK_ASSERT(fetch_buffer_single_copy, single_q == (count_q == COUNT_W'(1)))
+  `TK_ASSERT(fetch_buffer_empty_copy, empty_q == (count == '0))
+  `TK_ASSERT(fetch_buffer_single_copy, single_q == (count == COUNT_W'(1)))
 
 endmodule

@@ -52,10 +52,9 @@ module tk_aligner_inst_queue
   end
 
   slot_t  [      DEPTH-1:0] entry_q;
-  index_t                   head_q;
-  index_t                   tail_q;
-  space_t                   count_q;
-  space_t                   count_d;
+  index_t                   head;
+  index_t                   tail;
+  space_t                   count;
 
   // STAGE X READ
   slot_t  [ALIGN_WIDTH-1:0] head_slot;
@@ -70,8 +69,8 @@ module tk_aligner_inst_queue
   space_t                   take;
 
   for (genvar k = 0; k < ALIGN_WIDTH; k++) begin : g_head
-    assign head_slot[k] = entry_q[head_q+index_t'(k)];
-    assign available[k] = count_q > space_t'(k);
+    assign head_slot[k] = entry_q[head+index_t'(k)];
+    assign available[k] = count > space_t'(k);
     if (k == 0) begin : g_first
       assign block_gap[k] = 1'b0;
     end else begin : g_next
@@ -112,7 +111,7 @@ module tk_aligner_inst_queue
   assign take = advance ? space_t'(group_size) : '0;
 
   // Room for stage P counts the entries that stage X takes in the same cycle.
-  assign space_o = space_t'(DEPTH) - count_q + take;
+  assign space_o = space_t'(DEPTH) - count + take;
 
   // STAGE P WRITE
   space_t     [FETCH_WIDTH-1:0] written;
@@ -136,7 +135,7 @@ module tk_aligner_inst_queue
     slot_bits_t first_data;
     slot_bits_t second_data;
 
-    assign offset = index_t'(e) - tail_q;
+    assign offset = index_t'(e) - tail;
     assign second_offset = offset - index_t'(write_count_i[0]);
     assign first_window = space_t'(offset) < space_t'(write_count_i[0]);
     assign entry_write[e] = space_t'(offset) < total;
@@ -166,28 +165,19 @@ module tk_aligner_inst_queue
   end
 
   // POINTERS
-  always_comb begin
-    count_d = count_q + total - take;
-    if (flush_i) begin
-      count_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-    end else if (flush_i) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-    end else begin
-      head_q  <= head_q + index_t'(take);
-      tail_q  <= tail_q + index_t'(total);
-      count_q <= count_d;
-    end
-  end
+  tk_aligner_ring #(
+      .DEPTH   (DEPTH),
+      .STEP_MAX(DEPTH)
+  ) u_ring (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .flush_i (flush_i),
+      .add_i   (total),
+      .remove_i(take),
+      .read_o  (head),
+      .write_o (tail),
+      .count_o (count)
+  );
 
   // SLOT REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -216,11 +206,8 @@ module tk_aligner_inst_queue
   // cycle need not hold.
   assign stalled = |slot_valid_o && !slot_ready_i && !flush_i;
 
-  `TK_ASSERT(inst_queue_within_depth, count_q <= space_t'(DEPTH))
   `TK_ASSERT(inst_queue_write_fits, flush_i || total <= space_o)
-  `TK_ASSERT(inst_queue_take_held, take <= count_q)
   `TK_ASSERT(inst_queue_write_in_order, write_i[1] |-> write_i[0])
-  `TK_ASSERT(inst_queue_pointers, tail_q == head_q + index_t'(count_q))
   `TK_ASSERT(group_contiguous, ((group_valid + 1'b1) & group_valid) == '0)
   `TK_ASSERT(fusion_partner_present, group_valid[DECODE_WIDTH] |-> available[DECODE_WIDTH])
   `TK_ASSERT(slot_hold, stalled |=> |slot_valid_o)
@@ -241,7 +228,7 @@ module tk_aligner_inst_queue
   end
 
   `TK_COVER(cover_gap_cut, available[1] && block_gap[1])
-  `TK_COVER(cover_queue_full, count_q == space_t'(DEPTH))
+  `TK_COVER(cover_queue_full, count == space_t'(DEPTH))
   `TK_COVER(cover_two_windows_written, write_i == '1 && !flush_i)
 
 endmodule

@@ -14,6 +14,7 @@ tk_icache_redo.sv
 tk_icache_window.sv
 tk_icache_fence.sv
 tk_icache.sv
+tk_aligner_ring.sv
 tk_aligner_fetch_buffer.sv
 tk_aligner_boundary.sv
 tk_aligner_inst_queue.sv
