@@ -249,14 +249,17 @@ Fetch buffer
 
 The buffer is a ring that takes up to two windows and gives up to two per
 cycle. When it holds fewer than two, arriving windows go straight to P in the
-same cycle. The bypass selects come from flops of their own (empty, one
-entry) rather than from a compare on the count, because they sit in front
-of the whole window. The pops are known only at the end of P, so the next
-value of each flag is found beforehand for every pop count (0, 1 or 2) from
-the count and the pushes, and the pops select one of them. A window's credit returns in the cycle after P retires
-it, one bit per window. Two credits can come back in one cycle even when the
-cache sends one window per cycle, because two buffered windows can retire
-together.
+same cycle. The head selects sit in front of the whole window, so they come
+from flops of their own rather than from the read pointer and the count:
+one-hot picks of the two oldest stored entries, and the empty and one-entry
+flags for the bypass. Each head is then an AND-OR over the stored entries
+and the arriving windows. The pops are known only at the end of P, so the
+next picks and flags are found beforehand for every pop count (0, 1 or 2)
+from the pointer, the count and the pushes, and the pops select one set.
+
+A window's credit returns in the cycle after P retires it, one bit per
+window. Two credits can come back in one cycle even when the cache sends one
+window per cycle, because two buffered windows can retire together.
 
 Stage P
 ~~~~~~~
@@ -297,11 +300,11 @@ Instruction queue
 The queue holds ``INST_QUEUE_DEPTH`` ``slot_t`` entries in flops, with binary
 head and tail pointers and a count. The fetch buffer and the queue keep their
 pointers and count in the same ring block (``tk_aligner_ring``), which adds
-and removes any number of entries up to a set step each cycle. Entry e takes the marked position whose
-rank is the entry's offset from the tail. Offsets at or past the first
-window's count take the second window's position whose rank is the offset
-less that count. The write is a compare per entry and position followed by
-an AND-OR, so there is no serial chain across the halfwords.
+and removes any number of entries up to a set step each cycle. Entry e takes
+the marked position whose rank is the entry's offset from the tail. Offsets at
+or past the first window's count take the second window's position whose rank
+is the offset less that count. The write is a compare per entry and position
+followed by an AND-OR, so there is no serial chain across the halfwords.
 
 .. list-table::
    :header-rows: 1

@@ -37,43 +37,61 @@ module tk_aligner_fetch_buffer #(
     $error("the fetch buffer depth must be a power of two");
   end
 
-  entry_t [  DEPTH-1:0] entry_q;
-  index_t               read;
-  index_t               write;
-  logic   [COUNT_W-1:0] count;
+  typedef logic [$bits(entry_t)-1:0] entry_bits_t;
 
-  // OCCUPANCY FLAGS
-  // The bypass selects sit in front of the whole window, so they come from
-  // flops of their own rather than from a compare on the count.
-  logic                 empty_q;  // count is 0
-  logic                 single_q;  // count is 1
+  entry_t      [  DEPTH-1:0] entry_q;
+  index_t                    read;
+  index_t                    write;
+  logic        [COUNT_W-1:0] count;
+
+  // HEAD SELECTS
+  // The selects sit in front of the whole window, so they come from flops of
+  // their own rather than from the pointer and the count: one-hot picks of
+  // the stored entries, and the empty and one-entry flags for the bypass.
+  logic                      empty_q;  // count is 0
+  logic                      single_q;  // count is 1
+  logic        [  DEPTH-1:0] first_pick_q;  // entry at read, when one is held
+  logic        [  DEPTH-1:0] second_pick_q;  // entry after read, when two are held
 
   // HEAD VIEW
   // The heads are the stored windows in order, then the windows arriving in
   // this cycle.
-  entry_t               stored_first;
-  entry_t               stored_second;
-  take_t                push_count;
-  take_t                pop_count;
-  take_t                pop_stored;
-  take_t                pop_arrived;
+  entry_bits_t [  WIDTH-1:0] head_bits;
+  take_t                     push_count;
+  take_t                     pop_count;
+  take_t                     pop_stored;
+  take_t                     pop_arrived;
 
-  assign stored_first = entry_q[read];
-  assign stored_second = entry_q[read+index_t'(1)];
   assign push_count = push_i[1] ? take_t'(2) : take_t'(push_i[0]);
-  assign pop_count = pop_i[1] ? take_t'(2) : take_t'(pop_i[0]);
+  assign pop_count  = pop_i[1] ? take_t'(2) : take_t'(pop_i[0]);
 
   always_comb begin
+    head_valid_o = '1;
     if (empty_q) begin
       head_valid_o = push_i;
-      head_o = push_entry_i;
     end else if (single_q) begin
-      head_valid_o = {push_i[0], 1'b1};
-      head_o = {push_entry_i[0], stored_first};
-    end else begin
-      head_valid_o = '1;
-      head_o = {stored_second, stored_first};
+      head_valid_o[1] = push_i[0];
     end
+
+    head_bits[0] = empty_q ? entry_bits_t'(push_entry_i[0]) : '0;
+    head_bits[1] = '0;
+    if (empty_q) begin
+      head_bits[1] = entry_bits_t'(push_entry_i[1]);
+    end else if (single_q) begin
+      head_bits[1] = entry_bits_t'(push_entry_i[0]);
+    end
+    for (int unsigned k = 0; k < DEPTH; k++) begin
+      if (first_pick_q[k]) begin
+        head_bits[0] = head_bits[0] | entry_bits_t'(entry_q[k]);
+      end
+      if (second_pick_q[k]) begin
+        head_bits[1] = head_bits[1] | entry_bits_t'(entry_q[k]);
+      end
+    end
+  end
+
+  for (genvar w = 0; w < WIDTH; w++) begin : g_head
+    assign head_o[w] = entry_t'(head_bits[w]);
   end
 
   // Windows that arrive and leave in the same cycle are never stored.
@@ -128,39 +146,63 @@ module tk_aligner_fetch_buffer #(
       .count_o (count)
   );
 
-  // FLAG UPDATE
-  // The pops come at the end of stage P, so the next flags are found for
-  // every pop count from the count and the pushes, and the pops only pick
-  // one. The count after a cycle is the count plus pushes less pops.
-  logic [COUNT_W:0] occupancy;
-  logic [  WIDTH:0] empty_after;
-  logic [  WIDTH:0] single_after;
-  logic             empty_d;
-  logic             single_d;
+  // NEXT SELECTS
+  // The pops come at the end of stage P, so the next flags and picks are
+  // found beforehand for every pop count from the pointer, the count and the
+  // pushes, and the pops only choose one. After p pops the buffer holds the
+  // count plus the pushes less p.
+  logic [COUNT_W:0]            occupancy;
+  logic [  WIDTH:0]            empty_after;
+  logic [  WIDTH:0]            single_after;
+  logic [  WIDTH:0][DEPTH-1:0] first_after;
+  logic [  WIDTH:0][DEPTH-1:0] second_after;
+  logic                        empty_d;
+  logic                        single_d;
+  logic [DEPTH-1:0]            first_pick_d;
+  logic [DEPTH-1:0]            second_pick_d;
 
   assign occupancy = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(push_count);
 
   for (genvar p = 0; p <= WIDTH; p++) begin : g_after
-    assign empty_after[p]  = occupancy == (COUNT_W + 1)'(p);
+    take_t  stored_taken;
+    index_t next_read;
+
+    assign stored_taken = empty_q ? '0 : single_q && p > 1 ? take_t'(1) : take_t'(p);
+    assign next_read = read + index_t'(stored_taken);
+    assign empty_after[p] = occupancy == (COUNT_W + 1)'(p);
     assign single_after[p] = occupancy == (COUNT_W + 1)'(p + 1);
+
+    for (genvar k = 0; k < DEPTH; k++) begin : g_pick
+      assign first_after[p][k] = !empty_after[p] && next_read == index_t'(k);
+      assign second_after[p][k] = !empty_after[p] && !single_after[p] &&
+          next_read + index_t'(1) == index_t'(k);
+    end
   end
 
   always_comb begin
-    empty_d  = empty_after[pop_count];
+    empty_d = empty_after[pop_count];
     single_d = single_after[pop_count];
+    first_pick_d = first_after[pop_count];
+    second_pick_d = second_after[pop_count];
     if (flush_i) begin
-      empty_d  = 1'b1;
+      empty_d = 1'b1;
       single_d = 1'b0;
+      first_pick_d = '0;
+      second_pick_d = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      empty_q  <= 1'b1;
+      empty_q <= 1'b1;
       single_q <= 1'b0;
+      first_pick_q <= '0;
+      second_pick_q <= '0;
     end else begin
-      empty_q  <= empty_d;
+      empty_q <= empty_d;
       single_q <= single_d;
+      first_pick_q <= first_pick_d;
+      second_pick_q <= second_pick_d;
     end
   end
 
@@ -174,5 +216,8 @@ module tk_aligner_fetch_buffer #(
   `TK_ASSERT(fetch_buffer_push_in_order, push_i[1] |-> push_i[0])
   `TK_ASSERT(fetch_buffer_empty_copy, empty_q == (count == '0))
   `TK_ASSERT(fetch_buffer_single_copy, single_q == (count == COUNT_W'(1)))
+  `TK_ASSERT(fetch_buffer_first_pick_copy, first_pick_q == (empty_q ? '0 : DEPTH'(1) << read))
+  `TK_ASSERT(fetch_buffer_second_pick_copy,
+             second_pick_q == (empty_q || single_q ? '0 : DEPTH'(1) << (read + index_t'(1))))
 
 endmodule
