@@ -31,6 +31,7 @@ module tk_aligner
   localparam int unsigned SPACE_W = $clog2(INST_QUEUE_DEPTH + 1);
   localparam int unsigned BUFFER_COUNT_W = $clog2(FETCH_BUF_DEPTH + 1);
   localparam int unsigned CREDIT_COUNT_W = $clog2(FETCH_WIDTH + 1);
+  localparam int unsigned BOUNDARIES = FETCH_WIDTH + 1;
   localparam halfword_t LAST_HALFWORD = HALFWORD_W'(HALFWORDS - 1);
 
   typedef logic [POSITIONS-1:0][15:0] halfwords_t;
@@ -120,16 +121,16 @@ module tk_aligner
   // or the one the micro-op cache hands over after its own block. The second
   // window carries the first window's dangling halfword. A taken block never
   // dangles, so its target never sees a carry.
-  logic           carry_valid_q;
-  logic    [15:0] carry_halfword_q;
-  logic           faulted_q;  // fault slot written, windows dropped until flush
-  logic           first_carry;
-  logic    [15:0] first_carry_halfword;
-  logic           second_carry;
-  logic    [15:0] second_carry_halfword;
-  marked_t        first_marked;
-  marked_t [ 1:0] second_choice;  // second window without and with a carry
-  marked_t        second_marked;
+  logic                      carry_valid_q;
+  logic    [           15:0] carry_halfword_q;
+  logic                      faulted_q;  // fault slot written, windows dropped until flush
+  logic                      first_carry;
+  logic    [           15:0] first_carry_halfword;
+  logic                      second_carry;
+  logic    [           15:0] second_carry_halfword;
+  logic    [ BOUNDARIES-1:0] boundary_carry;
+  marked_t [ BOUNDARIES-1:0] boundary;
+  marked_t [FETCH_WIDTH-1:0] marked;
 
   always_comb begin
     if (head[0].after_uoc) begin
@@ -144,43 +145,30 @@ module tk_aligner
   // BOUNDARIES
   // The second window's boundaries are found for both carry values beside
   // the first window's, and the first window's dangling flag picks one.
-  tk_aligner_boundary u_first_boundary (
-      .data_i       (head[0].data),
-      .start_hw_i   (head[0].start_hw),
-      .end_hw_i     (head[0].end_hw),
-      .taken_i      (head[0].taken),
-      .sequential_i (head[0].sequential),
-      .bkpt_mask_i  (head[0].bkpt_mask),
-      .fault_i      (head[0].fault),
-      .carry_valid_i(first_carry),
-      .slot_mask_o  (first_marked.slot_mask),
-      .slot_rank_o  (first_marked.slot_rank),
-      .last_rank_o  (first_marked.last_rank),
-      .fuse_o       (first_marked.fuse),
-      .bkpt_o       (first_marked.bkpt),
-      .tail_kind_o  (first_marked.tail_kind),
-      .fault_high_o (first_marked.fault_high),
-      .dangling_o   (first_marked.dangling)
-  );
+  // Boundary 0 is the first window, 1 and 2 the second without and with a
+  // carry.
+  assign boundary_carry = {1'b1, 1'b0, first_carry};
 
-  for (genvar c = 0; c < 2; c++) begin : g_second_boundary
-    tk_aligner_boundary u_second_boundary (
-        .data_i       (head[1].data),
-        .start_hw_i   (head[1].start_hw),
-        .end_hw_i     (head[1].end_hw),
-        .taken_i      (head[1].taken),
-        .sequential_i (head[1].sequential),
-        .bkpt_mask_i  (head[1].bkpt_mask),
-        .fault_i      (head[1].fault),
-        .carry_valid_i(c != 0),
-        .slot_mask_o  (second_choice[c].slot_mask),
-        .slot_rank_o  (second_choice[c].slot_rank),
-        .last_rank_o  (second_choice[c].last_rank),
-        .fuse_o       (second_choice[c].fuse),
-        .bkpt_o       (second_choice[c].bkpt),
-        .tail_kind_o  (second_choice[c].tail_kind),
-        .fault_high_o (second_choice[c].fault_high),
-        .dangling_o   (second_choice[c].dangling)
+  for (genvar b = 0; b < BOUNDARIES; b++) begin : g_boundary
+    localparam int unsigned Window = b == 0 ? 0 : 1;
+
+    tk_aligner_boundary u_boundary (
+        .data_i       (head[Window].data),
+        .start_hw_i   (head[Window].start_hw),
+        .end_hw_i     (head[Window].end_hw),
+        .taken_i      (head[Window].taken),
+        .sequential_i (head[Window].sequential),
+        .bkpt_mask_i  (head[Window].bkpt_mask),
+        .fault_i      (head[Window].fault),
+        .carry_valid_i(boundary_carry[b]),
+        .slot_mask_o  (boundary[b].slot_mask),
+        .slot_rank_o  (boundary[b].slot_rank),
+        .last_rank_o  (boundary[b].last_rank),
+        .fuse_o       (boundary[b].fuse),
+        .bkpt_o       (boundary[b].bkpt),
+        .tail_kind_o  (boundary[b].tail_kind),
+        .fault_high_o (boundary[b].fault_high),
+        .dangling_o   (boundary[b].dangling)
     );
   end
 
@@ -191,12 +179,13 @@ module tk_aligner
       second_carry = head[1].uoc_carry;
       second_carry_halfword = head[1].uoc_carry_bits;
     end else begin
-      second_carry = first_marked.dangling;
+      second_carry = boundary[0].dangling;
       second_carry_halfword = head[0].data[WINDOW_BITS-1-:16];
     end
   end
 
-  assign second_marked = second_carry ? second_choice[1] : second_choice[0];
+  assign marked[0] = boundary[0];
+  assign marked[1] = second_carry ? boundary[2] : boundary[1];
 
   // MARKED SLOTS
   function automatic slot_t mark(halfwords_t window_halfword, va_window_t va_window,
@@ -236,44 +225,30 @@ module tk_aligner
   logic        [FETCH_WIDTH-1:0][POSITIONS-1:0][HALFWORD_W-1:0] write_rank;
   slot_t       [FETCH_WIDTH-1:0][POSITIONS-1:0]                 write_slot;
   slot_count_t [FETCH_WIDTH-1:0]                                write_count;
-
-  assign write_mask[0]  = first_marked.slot_mask;
-  assign write_mask[1]  = second_marked.slot_mask;
-  assign write_rank[0]  = first_marked.slot_rank;
-  assign write_rank[1]  = second_marked.slot_rank;
-  assign write_count[0] = slot_count_t'(first_marked.last_rank) + 1'b1;
-  assign write_count[1] = slot_count_t'(second_marked.last_rank) + 1'b1;
-
-  halfwords_t [FETCH_WIDTH-1:0] halfword;
+  halfwords_t  [FETCH_WIDTH-1:0]                                halfword;
 
   assign halfword[0] = halfwords_t'({head[0].data, first_carry_halfword});
   assign halfword[1] = halfwords_t'({head[1].data, second_carry_halfword});
 
-  for (genvar q = 0; q < POSITIONS; q++) begin : g_mark
-    assign write_slot[0][q] = mark(
-        halfword[0],
-        head[0].va_window,
-        head[0].fault,
-        head[0].seq,
-        first_marked.slot_rank[q] == first_marked.last_rank,
-        first_marked.tail_kind,
-        first_marked.bkpt[q],
-        first_marked.fault_high,
-        first_marked.fuse[q],
-        q
-    );
-    assign write_slot[1][q] = mark(
-        halfword[1],
-        head[1].va_window,
-        head[1].fault,
-        head[1].seq,
-        second_marked.slot_rank[q] == second_marked.last_rank,
-        second_marked.tail_kind,
-        second_marked.bkpt[q],
-        second_marked.fault_high,
-        second_marked.fuse[q],
-        q
-    );
+  for (genvar w = 0; w < FETCH_WIDTH; w++) begin : g_write
+    assign write_mask[w]  = marked[w].slot_mask;
+    assign write_rank[w]  = marked[w].slot_rank;
+    assign write_count[w] = slot_count_t'(marked[w].last_rank) + 1'b1;
+
+    for (genvar q = 0; q < POSITIONS; q++) begin : g_mark
+      assign write_slot[w][q] = mark(
+          halfword[w],
+          head[w].va_window,
+          head[w].fault,
+          head[w].seq,
+          marked[w].slot_rank[q] == marked[w].last_rank,
+          marked[w].tail_kind,
+          marked[w].bkpt[q],
+          marked[w].fault_high,
+          marked[w].fuse[q],
+          q
+      );
+    end
   end
 
   // STAGE P
@@ -303,18 +278,18 @@ module tk_aligner
       carry_valid_q <= 1'b0;
       faulted_q <= 1'b0;
     end else if (write[1]) begin
-      carry_valid_q <= second_marked.dangling;
+      carry_valid_q <= marked[1].dangling;
       faulted_q <= fault[1];
     end else if (write[0]) begin
-      carry_valid_q <= first_marked.dangling;
+      carry_valid_q <= marked[0].dangling;
       faulted_q <= fault[0];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (write[1] && second_marked.dangling) begin
+    if (write[1] && marked[1].dangling) begin
       carry_halfword_q <= head[1].data[WINDOW_BITS-1-:16];
-    end else if (!write[1] && write[0] && first_marked.dangling) begin
+    end else if (!write[1] && write[0] && marked[0].dangling) begin
       carry_halfword_q <= head[0].data[WINDOW_BITS-1-:16];
     end
   end

@@ -93,16 +93,8 @@ module tk_decode_slot
     imm = '0;
 
     case (opc)
-      OPC_LUI: begin
-        op = OP_LUI;
-        unit = UNIT_ALU;
-        legal = 1'b1;
-        rd_file = RF_INT;
-        imm = imm_u;
-      end
-
-      OPC_AUIPC: begin
-        op = OP_AUIPC;
+      OPC_LUI, OPC_AUIPC: begin
+        op = opc == OPC_LUI ? OP_LUI : OP_AUIPC;
         unit = UNIT_ALU;
         legal = 1'b1;
         rd_file = RF_INT;
@@ -537,15 +529,6 @@ module tk_decode_slot
     uop_o.pc = slot_i.pc;
     uop_o.length = slot_i.compressed ? LENGTH_HALF : LENGTH_FULL;
     uop_o.count = COUNT_W'(1);
-    uop_o.fuse = FUSE_NONE;
-    uop_o.unit = UNIT_NONE;
-    uop_o.op = OP_NONE;
-    uop_o.rd_file = RF_NONE;
-    uop_o.rs1_file = RF_NONE;
-    uop_o.rs2_file = RF_NONE;
-    uop_o.rs3_file = RF_NONE;
-    uop_o.exc = EXC_NONE;
-    uop_o.path = PATH_LEGACY;
     uop_o.seq = slot_i.seq;
     nop_o = 1'b0;
     illegal_o = 1'b0;
