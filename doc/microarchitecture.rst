@@ -286,10 +286,12 @@ the first window's result selects one:
   dangling first half after the loop).
 
 P writes a window whole or not at all. The free space it compares against
-includes the entries X takes in the same cycle. The second window is written
-only beside the first and only when both fit, and a window that does not fit
-becomes the first window of the next cycle, with its carry held in a flop. A
-window gives 1 to 16 entries, so a full window always fits the empty queue.
+includes the entries X takes in the same cycle. P compares its counts with the
+free space plus every take from 0 to 5 while X forms the group, and X's
+one-hot take picks the result. The second window is written only beside the
+first and only when both fit, and a window that does not fit becomes the first
+window of the next cycle, with its carry held in a flop. A window gives 1 to
+16 entries, so a full window always fits the empty queue.
 
 After a fault entry is written, P drops every window without a write until
 the flush, and still returns their credits.
@@ -304,7 +306,9 @@ and removes any number of entries up to a set step each cycle. Entry e takes
 the marked position whose rank is the entry's offset from the tail. Offsets at
 or past the first window's count take the second window's position whose rank
 is the offset less that count. The write is a compare per entry and position
-followed by an AND-OR, so there is no serial chain across the halfwords.
+followed by an AND-OR, so there is no serial chain across the halfwords. Each
+entry's write enable compares its offset with the first window's count and
+with both counts, and the window writes only gate the two results.
 
 .. list-table::
    :header-rows: 1
@@ -342,9 +346,10 @@ the unit testbench measures 4.0 instructions per cycle on straight-line
 32-bit code and on loops of 6 and 1 and of 2, 3 and 3 instruction blocks sent
 as pairs.
 
-The longest path is in P: the bypass select, the boundary prefix, the rank
-count, the space compare and the entry select. X's path is the head select,
-one sequence compare per slot and the group size.
+The longest path is in P: the head select, the boundary prefix, the rank
+count, the room compare, the take select and the pops into the fetch
+buffer's stores. X's path is the head select, one sequence compare per slot
+and the group size.
 
 Decoder
 -------

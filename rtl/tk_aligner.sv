@@ -37,6 +37,7 @@ module tk_aligner
   typedef logic [POSITIONS-1:0][15:0] halfwords_t;
   typedef logic [SLOT_COUNT_W-1:0] slot_count_t;
   typedef logic [SPACE_W-1:0] space_t;
+  typedef logic [SPACE_W:0] room_t;  // two full windows overflow space_t
 
   if (ALIGN_WIDTH != DECODE_WIDTH + 1) begin : g_width_check
     $error("the aligner adds exactly one fusion slot to the decode width");
@@ -255,20 +256,31 @@ module tk_aligner
   // A window is written whole when the queue has room for its slots after
   // stage X's take. The second only follows the first in the same cycle.
   // Windows are dropped without a write after a fault slot until the flush.
-  space_t                   space;
+  // The room is compared for every take, and stage X's one-hot take picks
+  // the result, so the compare does not wait for the group.
+  space_t                   free;
+  logic   [  ALIGN_WIDTH:0] take;
+  logic   [  ALIGN_WIDTH:0] first_fits;
+  logic   [  ALIGN_WIDTH:0] pair_fits;
   logic   [FETCH_WIDTH-1:0] write;
   logic   [FETCH_WIDTH-1:0] fault;
-  logic   [      SPACE_W:0] pair_count;  // two full windows overflow space_t
+  room_t                    pair_count;
 
   for (genvar w = 0; w < FETCH_WIDTH; w++) begin : g_fault
     assign fault[w] = head[w].fault != FAULT_NONE;
   end
 
-  assign pair_count = (SPACE_W + 1)'(write_count[0]) + (SPACE_W + 1)'(write_count[1]);
-  assign write[0] = head_valid[0] && !faulted_q && !flush_i && space_t'(write_count[0]) <= space;
-  assign write[1] = head_valid[1] && write[0] && !fault[0] && pair_count <= (SPACE_W + 1)'(space);
-  assign pop[0] = head_valid[0] && !flush_i && (faulted_q || write[0]);
-  assign pop[1] = head_valid[1] && !flush_i && (faulted_q || write[1] || (write[0] && fault[0]));
+  assign pair_count = room_t'(write_count[0]) + room_t'(write_count[1]);
+
+  for (genvar t = 0; t <= ALIGN_WIDTH; t++) begin : g_fits
+    assign first_fits[t] = room_t'(write_count[0]) <= room_t'(free) + room_t'(t);
+    assign pair_fits[t]  = pair_count <= room_t'(free) + room_t'(t);
+  end
+
+  assign write[0] = head_valid[0] && !faulted_q && !flush_i && |(first_fits & take);
+  assign write[1] = head_valid[1] && write[0] && !fault[0] && |(pair_fits & take);
+  assign pop[0]   = head_valid[0] && !flush_i && (faulted_q || write[0]);
+  assign pop[1]   = head_valid[1] && !flush_i && (faulted_q || write[1] || (write[0] && fault[0]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,7 +316,8 @@ module tk_aligner
       .write_mask_i (write_mask),
       .write_rank_i (write_rank),
       .write_slot_i (write_slot),
-      .space_o      (space),
+      .free_o       (free),
+      .take_o       (take),
       .slot_valid_o (slot_valid_o),
       .slot_o       (slot_o),
       .slot_ready_i (slot_ready_i)

@@ -21,7 +21,8 @@ module tk_aligner_inst_queue
     input  logic  [FETCH_WIDTH-1:0][   POSITIONS-1:0]                 write_mask_i,
     input  logic  [FETCH_WIDTH-1:0][   POSITIONS-1:0][HALFWORD_W-1:0] write_rank_i,
     input  slot_t [FETCH_WIDTH-1:0][   POSITIONS-1:0]                 write_slot_i,
-    output logic  [    SPACE_W-1:0]                                   space_o,
+    output logic  [    SPACE_W-1:0]                                   free_o,
+    output logic  [  ALIGN_WIDTH:0]                                   take_o,
 
     // STAGE X GROUP
     output logic  [ALIGN_WIDTH-1:0] slot_valid_o,
@@ -110,12 +111,24 @@ module tk_aligner_inst_queue
   assign advance = group_ready && group_valid[0] && !flush_i;
   assign take = advance ? space_t'(group_size) : '0;
 
-  // Room for stage P counts the entries that stage X takes in the same cycle.
-  assign space_o = space_t'(DEPTH) - count + take;
+  // Room for stage P is the free entries plus those that stage X takes in
+  // the same cycle. The take goes out one-hot, straight from the group, so
+  // that P compares its counts with every take beside stage X.
+  assign free_o = space_t'(DEPTH) - count;
+  assign take_o[0] = !advance;
+
+  for (genvar k = 1; k <= ALIGN_WIDTH; k++) begin : g_take
+    if (k < ALIGN_WIDTH) begin : g_inner
+      assign take_o[k] = advance && group_valid[k-1] && !group_valid[k];
+    end else begin : g_full
+      assign take_o[k] = advance && group_valid[k-1];
+    end
+  end
 
   // STAGE P WRITE
   space_t     [FETCH_WIDTH-1:0] written;
   space_t                       total;
+  space_t                       pair_end;  // offset past the second window's slots
   logic       [      DEPTH-1:0] entry_write;
   slot_bits_t [      DEPTH-1:0] entry_data;
 
@@ -124,10 +137,13 @@ module tk_aligner_inst_queue
   end
 
   assign total = written[0] + written[1];
+  assign pair_end = space_t'(write_count_i[0]) + space_t'(write_count_i[1]);
 
   // Entry e is the offset-th written this cycle. Offsets below the first
   // window's count take that window's slot of equal rank, the others the
-  // second window's slot whose rank is the offset less that count.
+  // second window's slot whose rank is the offset less that count. The
+  // offsets are compared with both windows' counts before the writes are
+  // known, so the writes only gate the compares.
   for (genvar e = 0; e < DEPTH; e++) begin : g_entry_write
     index_t offset;
     index_t second_offset;
@@ -138,7 +154,7 @@ module tk_aligner_inst_queue
     assign offset = index_t'(e) - tail;
     assign second_offset = offset - index_t'(write_count_i[0]);
     assign first_window = space_t'(offset) < space_t'(write_count_i[0]);
-    assign entry_write[e] = space_t'(offset) < total;
+    assign entry_write[e] = (write_i[0] && first_window) || (write_i[1] && space_t'(offset) < pair_end);
 
     always_comb begin
       first_data  = '0;
@@ -206,7 +222,8 @@ module tk_aligner_inst_queue
   // cycle need not hold.
   assign stalled = |slot_valid_o && !slot_ready_i && !flush_i;
 
-  `TK_ASSERT(inst_queue_write_fits, flush_i || total <= space_o)
+  `TK_ASSERT(inst_queue_write_fits, flush_i || total <= free_o + take)
+  `TK_ASSERT(inst_queue_take_one_hot, take_o == (ALIGN_WIDTH + 1)'(1) << take)
   `TK_ASSERT(inst_queue_write_in_order, write_i[1] |-> write_i[0])
   `TK_ASSERT(group_contiguous, ((group_valid + 1'b1) & group_valid) == '0)
   `TK_ASSERT(fusion_partner_present, group_valid[DECODE_WIDTH] |-> available[DECODE_WIDTH])
