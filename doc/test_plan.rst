@@ -331,10 +331,13 @@ than three times, fails, since a case that never paired proves nothing.
      - a pair whose older (younger) block's set also holds two other lines of
        the loop, so its way prediction is always wrong
    * - ``pair_double_miss``
-     - both lines of a pair snooped out while rename holds the commit point
-       in the fifteen windows ahead, and for 100 cycles after the acks; the
-       older line must reach L2 first, and the pair must enter I1 with both
-       lines absent at least once
+     - a redirect point on the last filler instruction before the pair,
+       every second pass; the predictor stops after that block, both lines
+       are snooped out, and rename's redirect after the acks brings the pair
+       in with both lines absent and every credit free; over 12 rounds the
+       older line must reach L2 first, both lines must be refetched in at
+       least 6, and the pair must enter I1 with both lines absent at least
+       once
    * - ``pair_parity_younger``
      - one flipped bit in the younger block's data row (bank PA bit 5, row
        set) of every way read within eight cycles of the pair entering I1,

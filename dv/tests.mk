@@ -145,7 +145,7 @@ param-runs: $(PARAM_STATUS)
 # failure is printed and counted apart, and does not fail the target. A pass
 # is printed as well, so that a mended fault is seen and the run taken off
 # this list.
-KNOWN_FAILING_RUNS := test-pair_double_miss test-pair_straddle
+KNOWN_FAILING_RUNS := test-pair_straddle
 
 # The runs go through a second make so that they use JOBS cores even when
 # the test target itself runs serially. The parameter builds stay out of

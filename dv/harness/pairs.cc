@@ -437,21 +437,23 @@ void pair_tight_loop(Bench& bench) {
   placement(bench, "pair_tight_loop", setup, after, before);
 }
 
-// Both lines of a pair are snooped out while rename holds the commit point
-// in the filler ahead of them, so that the next fetch of the pair misses
-// twice. The older block's miss must reach L2 first, and the pair must
-// enter I1 with both lines absent in at least one round.
+// Both lines of a pair are snooped out at a redirect point on the last
+// filler instruction, whose block shares the older block's line and is
+// delivered before the snoops. The predictor stops after that block, so
+// rename's redirect after the acks brings the pair in first, with both lines
+// absent and every credit free. The older block's miss must reach L2 first,
+// and the pair must enter I1 with both lines absent in at least one round.
 void pair_double_miss(Bench& bench) {
   const unsigned kRounds = 12;
-  const uint64_t kBackUp = 100;
+  const unsigned kEvery = 2;  // passes over the filler's end between redirect points
   legacy_only(bench);
   Symbols symbols = symbols_of(bench);
-  uint64_t fill = at(bench, symbols, "dm_fill");
   uint64_t older = at(bench, symbols, "dm_a");
   uint64_t younger = at(bench, symbols, "dm_b");
   bench.use_trace(tour_from(bench, symbols, "dm_fill", 60000, {{"dm_loop", 0.95}}));
   bench.options.mispredict = 0;
   bench.options.rename_stall = 0.2;
+  bench.stop_after_special = true;
   uint64_t older_line = bench.line_of(bench.trace.initial, older);
   uint64_t younger_line = bench.line_of(bench.trace.initial, younger);
 
@@ -459,7 +461,9 @@ void pair_double_miss(Bench& bench) {
   struct State {
     Step step = Step::kIdle;
     unsigned rounds = 0;
+    unsigned points = 0;
     uint64_t since = 0;
+    uint64_t redirects = 0;
     bool pair = false;
     std::vector<uint64_t> requests;
     unsigned both_pairs = 0;
@@ -469,25 +473,36 @@ void pair_double_miss(Bench& bench) {
   PairMonitor monitor(bench);
   monitor.attach();
 
-  monitor.on_uop = [&bench, state, fill, older_line, younger_line, kRounds](const ModelUop& uop, const Block&,
-                                                                           bool correct) {
+  // REDIRECT POINTS
+  // A round starts only when the last one is over. The predictor is held
+  // from the point until rename's redirect, because the snoop's resync
+  // would otherwise send it down a wrong path through both lines.
+  Special point;
+  point.name = "double-miss point";
+  point.action = [state, kRounds](Bench& b) {
     State& s = *state;
-    // The resync restarts at the window of the trigger, and U1 sends the
-    // legacy blocks two at a time, so the trigger moves between the second
-    // and the third window to give both phases of the pairs ahead.
-    uint64_t trigger = fill + 32 * (1 + s.rounds % 2);
-    if (!correct || uop.pc != trigger || s.step != Step::kIdle || s.rounds >= kRounds || bench.snoop_busy() ||
-        bench.now() < s.since + 300)
-      return;
+    if (s.step != Step::kIdle || s.rounds >= kRounds || b.snoop_busy()) return;
     s.step = Step::kStart;
-    bench.rename_hold = true;
+    s.redirects = b.redirects();
+    b.predictor_hold = true;
+    b.push_step([state] { return state->step == Step::kArmed; });
   };
+  unsigned passes = 0;
+  for (size_t i = 0; i + 1 < bench.trace.size(); i++) {
+    if (bench.trace.pc[i + 1] != older || bench.trace.pc[i] + bench.trace.length[i] != older) continue;
+    if (passes++ % kEvery == 0) {
+      bench.trace.special[i] = point;
+      state->points++;
+    }
+  }
 
   // The first snoop goes out from the next cycle's inputs, because a snoop
   // sent from a micro-op callback would count as taken before the design
   // saw it.
   bench.on_cycle = [&bench, state, older_line, younger_line] {
     State& s = *state;
+    if (bench.predictor_hold && s.step == Step::kArmed && bench.redirects() > s.redirects)
+      bench.predictor_hold = false;
     if (s.step != Step::kStart || bench.snoop_busy()) return;
     s.step = Step::kSnoop;
     bench.note("snoop both lines of the pair");
@@ -508,13 +523,9 @@ void pair_double_miss(Bench& bench) {
       s.pair = true;
   };
 
-  // Rename stays held for a while after the acks, so that the refetch
-  // backs up and the FTQ holds both blocks, with the pair flag, when they
-  // reach U1.
-  monitor.after_sample = [&bench, state, older_line, younger_line, kRounds, kBackUp] {
+  monitor.after_sample = [&bench, state, older_line, younger_line, kRounds] {
     State& s = *state;
     if (s.step != Step::kArmed) return;
-    if (bench.rename_hold && bench.now() >= s.since + kBackUp) bench.rename_hold = false;
     Vtk_frontend& d = bench.dut();
     uint64_t line = d.l2_req_line_o;
     if (d.l2_req_valid_o && d.l2_req_ready_i && (line == older_line || line == younger_line))
@@ -527,18 +538,17 @@ void pair_double_miss(Bench& bench) {
                  " went to L2 before the older block's line " + hex(older_line));
     if (complete) s.ordered++;
     if (complete && s.pair) s.both_pairs++;
-    bench.rename_hold = false;
+    bench.predictor_hold = false;
     s.rounds++;
     s.step = Step::kIdle;
-    s.since = bench.now();
     if (s.rounds == kRounds) bench.end_trace(4000);
   };
 
   bench.execute("pair_double_miss");
   monitor.print("pair_double_miss");
-  std::printf("pair_double_miss: %u rounds, %u with both lines refetched, %u with the pair in I1 before either "
-              "request\n",
-              state->rounds, state->ordered, state->both_pairs);
+  std::printf("pair_double_miss: %u redirect points, %u rounds, %u with both lines refetched, %u with the pair in "
+              "I1 before either request\n",
+              state->points, state->rounds, state->ordered, state->both_pairs);
   monitor.require_port();
   if (state->rounds < kRounds) bench.fail("only " + std::to_string(state->rounds) + " rounds");
   if (state->ordered < kRounds / 2)

@@ -185,10 +185,10 @@ rot_outer:
 	W jal	x0, rot_entry
 
 # A PAIR OF TWO MISSES
-# Fifteen windows of compressed code run ahead of dm_a and dm_b, which sit
-# on both sides of a line boundary, more than the queues between the FTQ
-# and rename hold. So both lines can be dropped before the fetch comes back
-# to them, and the two blocks wait in the FTQ while rename is held.
+# dm_a and dm_b sit on both sides of a line boundary, behind fifteen windows
+# of compressed code. The last of those windows shares dm_a's line, so a
+# fetch that runs into the pair misses on that window first. The test enters
+# the pair through a redirect at the last filler instruction instead.
 	.org	0xb40
 dm_fill:
 	.rept	240
