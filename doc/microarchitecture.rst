@@ -230,6 +230,13 @@ block gets its fault window, and the queue is emptied.
 Windows leave one cycle after I2, or with the last beat, oldest in slot 0.
 Slot 1's previous-line pointer is taken from slot 0 of the same cycle.
 
+Hits and replays are known only at the end of I2, so the pseudo-LRU touches
+and the predictor training, together with a fill install of the same cycle,
+are registered and written one cycle later, in their original order. The
+lookups and predictions of that cycle apply the registered updates to what
+they read, so replacement and way prediction are the same as with a direct
+write.
+
 Aligner
 -------
 

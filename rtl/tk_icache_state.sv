@@ -70,6 +70,42 @@ module tk_icache_state
     return tree[0] ? {1'b1, tree[2]} : {1'b0, tree[1]};
   endfunction
 
+  // LATE TREE AND PREDICTOR UPDATES
+  // Hits and replays are known only at the end of I2, so their updates, and
+  // the install of the same cycle behind them, are registered and written a
+  // cycle later. The reads apply the registered updates on the way out, so
+  // every lookup and prediction sees the same state as with a direct write.
+  logic [FETCH_WIDTH-1:0] touch_q;
+  logic [FETCH_WIDTH-1:0][IC_SET_W-1:0] touch_set_q;
+  logic [FETCH_WIDTH-1:0][IC_WAY_W-1:0] touch_way_q;
+  logic train_q;
+  logic [IC_SET_W-1:0] train_set_q;
+  logic [IC_WAY_W-1:0] train_way_q;
+  logic install_q;
+  logic [IC_SET_W-1:0] install_set_q;
+  logic [IC_WAY_W-1:0] install_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_q   <= '0;
+      train_q   <= 1'b0;
+      install_q <= 1'b0;
+    end else begin
+      touch_q   <= touch_i;
+      train_q   <= train_i;
+      install_q <= install_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    touch_set_q   <= touch_set_i;
+    touch_way_q   <= touch_way_i;
+    train_set_q   <= train_set_i;
+    train_way_q   <= train_way_i;
+    install_set_q <= install_set_i;
+    install_way_q <= install_way_i;
+  end
+
   // READ PORTS
   // Clears being applied this cycle are hidden from both compares, so no
   // window or snoop hit can use a way in the cycle its notice goes out.
@@ -77,17 +113,44 @@ module tk_icache_state
 
   for (genvar lane = 0; lane < FETCH_WIDTH; lane++) begin : g_lane
     logic [IC_WAYS-1:0] lookup_clear;
+    plru_t lookup_tree;
+    logic [IC_WAY_W-1:0] predict_way;
 
     assign lookup_clear = (clear_valid_i && clear_set_i == lookup_set_i[lane]) ? clear_ways_i : '0;
     assign lookup_valid_o[lane] = flash_clear_i ? '0 : valid_q[lookup_set_i[lane]] & ~lookup_clear;
-    assign lookup_lru_way_o[lane] = plru_victim(plru_q[lookup_set_i[lane]]);
-    assign predict_way_o[lane] = predict_q[predict_set_i[lane]];
+
+    always_comb begin
+      lookup_tree = plru_q[lookup_set_i[lane]];
+      for (int pending = 0; pending < FETCH_WIDTH; pending++) begin
+        if (touch_q[pending] && touch_set_q[pending] == lookup_set_i[lane]) begin
+          lookup_tree = plru_touch(lookup_tree, touch_way_q[pending]);
+        end
+      end
+      if (install_q && install_set_q == lookup_set_i[lane]) begin
+        lookup_tree = plru_touch(lookup_tree, install_way_q);
+      end
+    end
+
+    always_comb begin
+      predict_way = predict_q[predict_set_i[lane]];
+      if (train_q && train_set_q == predict_set_i[lane]) begin
+        predict_way = train_way_q;
+      end
+      if (install_q && install_set_q == predict_set_i[lane]) begin
+        predict_way = install_way_q;
+      end
+    end
+
+    assign lookup_lru_way_o[lane] = plru_victim(lookup_tree);
+    assign predict_way_o[lane] = predict_way;
   end
 
   assign snoop_clear   = (clear_valid_i && clear_set_i == snoop_set_i) ? clear_ways_i : '0;
   assign snoop_valid_o = flash_clear_i ? '0 : valid_q[snoop_set_i] & ~snoop_clear;
 
   // UPDATES
+  // The registered updates go in their original order: hits in block order,
+  // then the install.
   always_comb begin
     valid_d = valid_q;
     plru_d = plru_q;
@@ -104,19 +167,19 @@ module tk_icache_state
     end
 
     for (int lane = 0; lane < FETCH_WIDTH; lane++) begin
-      if (touch_i[lane]) begin
-        plru_d[touch_set_i[lane]] = plru_touch(plru_d[touch_set_i[lane]], touch_way_i[lane]);
+      if (touch_q[lane]) begin
+        plru_d[touch_set_q[lane]] = plru_touch(plru_d[touch_set_q[lane]], touch_way_q[lane]);
       end
     end
-    if (install_i) begin
-      plru_d[install_set_i] = plru_touch(plru_d[install_set_i], install_way_i);
+    if (install_q) begin
+      plru_d[install_set_q] = plru_touch(plru_d[install_set_q], install_way_q);
     end
 
-    if (train_i) begin
-      predict_d[train_set_i] = train_way_i;
+    if (train_q) begin
+      predict_d[train_set_q] = train_way_q;
     end
-    if (install_i) begin
-      predict_d[install_set_i] = install_way_i;
+    if (install_q) begin
+      predict_d[install_set_q] = install_way_q;
     end
   end
 
