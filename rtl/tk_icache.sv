@@ -106,6 +106,7 @@ module tk_icache
   logic miss_busy;
   logic miss_stall;
   pa_line_t miss_line;
+  logic miss_tag_parity;
   logic [IC_SET_W-1:0] miss_set;
   logic [IC_WAY_W-1:0] miss_victim;
   logic miss_snoop_poison;
@@ -293,6 +294,7 @@ module tk_icache
       .tag_we_i        (tag_we),
       .tag_row_i       (tag_row),
       .tag_wdata_i     (miss_line[PA_LINE_W-1:IC_SET_W]),
+      .tag_wparity_i   (miss_tag_parity),
       .tag_o           (tag_rdata),
       .tag_parity_ok_o (tag_parity_ok),
       .data_en_i       (data_en),
@@ -311,6 +313,9 @@ module tk_icache
   logic [LANES-1:0][IC_SET_W-1:0] i2_set;
   pa_line_t [LANES-1:0] i2_line;
   logic [LANES-1:0] i2_lookup;
+  // The parity of a missing line's tag is taken from the I2 registers and
+  // kept by the miss unit, so the tag write needs no parity tree of its own.
+  logic [LANES-1:0] i2_tag_parity;
   logic [LANES-1:0] lane_ok;
   logic [LANES-1:0] lane_replay;
   logic [LANES-1:0][IC_WAY_W-1:0] lane_replay_way;
@@ -329,6 +334,7 @@ module tk_icache
     assign i2_set[lane] = i2_fetch_q[lane].pa_window[TAG_LSB-1:SET_LSB];
     assign i2_line[lane] = i2_fetch_q[lane].pa_window[PA_WINDOW_W-1:SET_LSB];
     assign i2_lookup[lane] = i2_valid_q[lane] && !i2_pass_q;
+    assign i2_tag_parity[lane] = ^i2_fetch_q[lane].pa_window[PA_WINDOW_W-1:TAG_LSB];
     assign tag_bank = i2_set[lane][0];
     assign data_bank = i2_fetch_q[lane].pa_window[0];
 
@@ -493,12 +499,14 @@ module tk_icache
       .flush_i             (flush_i),
       .start_i             (miss_start),
       .start_fetch_i       (act_fetch),
+      .start_tag_parity_i  (i2_tag_parity[act_lane]),
       .start_second_i      (miss_start_second),
       .start_second_fetch_i(i2_fetch_q[1]),
       .start_victim_i      (miss_start_victim),
       .busy_o              (miss_busy),
       .stall_o             (miss_stall),
       .line_o              (miss_line),
+      .tag_parity_o        (miss_tag_parity),
       .victim_o            (miss_victim),
       .snoop_probe_i       (snoop_grant),
       .snoop_line_i        (snoop_line),
@@ -563,6 +571,8 @@ module tk_icache
   // A replay or miss at I2 pushes the acting block, and the blocks behind it
   // at I2 and I1, ahead of the queued ones, so blocks still leave in order.
   // The acting block keeps its replay way or its wait for the miss unit.
+  // push_valid is worked out whether or not a block acts, and i2_redo
+  // decides late whether it is used.
   logic [PUSH-1:0] push_valid;
   fetch_t [PUSH-1:0] push_fetch;
   logic [PUSH-1:0] push_wait;
@@ -581,15 +591,13 @@ module tk_icache
       push_way[LANES+lane] = i1_way[lane];
     end
     push_valid = '0;
-    if (i2_redo) begin
-      if (act_lane) begin
-        push_valid[1] = !miss_start;
-      end else begin
-        push_valid[0] = !miss_start;
-        push_valid[1] = i2_valid_q[1] && !miss_start_second;
-      end
-      push_valid[LANES+:LANES] = i1_valid;
+    if (act_lane) begin
+      push_valid[1] = !miss_start;
+    end else begin
+      push_valid[0] = !miss_start;
+      push_valid[1] = i2_valid_q[1] && !miss_start_second;
     end
+    push_valid[LANES+:LANES] = i1_valid;
     push_wait[{1'b0, act_lane}] = miss_wait;
     push_way_valid[{1'b0, act_lane}] = do_replay;
     push_way[{1'b0, act_lane}] = act_replay_way;
@@ -606,6 +614,7 @@ module tk_icache
       .head_way_valid_o(redo_way_valid),
       .head_way_o      (redo_way),
       .pop_i           (redo_go),
+      .push_i          (i2_redo),
       .push_valid_i    (push_valid),
       .push_fetch_i    (push_fetch),
       .push_wait_i     (push_wait),

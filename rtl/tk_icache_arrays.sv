@@ -20,6 +20,7 @@ module tk_icache_arrays
     input  logic                                             tag_we_i,
     input  logic [   BANKS-1:0][TAG_ROW_W-1:0]               tag_row_i,
     input  logic [IC_TAG_W-1:0]                              tag_wdata_i,
+    input  logic                                             tag_wparity_i,
     output logic [   BANKS-1:0][  IC_WAYS-1:0][IC_TAG_W-1:0] tag_o,
     output logic [   BANKS-1:0][  IC_WAYS-1:0]               tag_parity_ok_o,
 
@@ -56,7 +57,7 @@ module tk_icache_arrays
   logic [TAG_MACRO_W-1:0] tag_write_word;
   logic [DATA_WORD_W-1:0] data_write_word;
 
-  assign tag_write_word  = TAG_MACRO_W'({^tag_wdata_i, tag_wdata_i});
+  assign tag_write_word  = TAG_MACRO_W'({tag_wparity_i, tag_wdata_i});
   assign data_write_word = {byte_parity(data_wdata_i), data_wdata_i};
 
   // DATA CLOCK GATE
@@ -154,6 +155,7 @@ module tk_icache_arrays
 
   // ASSERTIONS
   `TK_ASSERT(tag_write_one_way, tag_we_i |-> $onehot(tag_en_i))
+  `TK_ASSERT(tag_write_parity, tag_we_i |-> tag_wparity_i == ^tag_wdata_i)
   `TK_ASSERT(data_write_one_way, data_we_i |-> $onehot(data_en_i))
   `TK_ASSERT(data_access_clocked, |data_en_i |-> data_clk_en_i)
 

@@ -14,12 +14,14 @@ module tk_icache_miss
     // MISS START AT I2
     input logic start_i,
     input fetch_t start_fetch_i,
+    input logic start_tag_parity_i,  // parity of the tag of start_fetch_i
     input logic start_second_i,  // the younger block of a pair in the same line
     input fetch_t start_second_fetch_i,
     input logic [IC_WAY_W-1:0] start_victim_i,
     output logic busy_o,
     output logic stall_o,  // the fetch stream waits on this miss
     output pa_line_t line_o,
+    output logic tag_parity_o,
     output logic [IC_WAY_W-1:0] victim_o,
 
     // POISON
@@ -62,6 +64,7 @@ module tk_icache_miss
   logic [BEATS-1:0] beat_q;
   logic [BEATS-1:0] written_q;
   fetch_t fetch_q;
+  logic tag_parity_q;
   logic second_q;
   fetch_t second_fetch_q;
   logic [IC_WAY_W-1:0] victim_q;
@@ -192,6 +195,7 @@ module tk_icache_miss
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       fetch_q <= start_fetch_i;
+      tag_parity_q <= start_tag_parity_i;
       victim_q <= start_victim_i;
       second_fetch_q <= start_second_fetch_i;
     end
@@ -203,6 +207,7 @@ module tk_icache_miss
   assign busy_o = busy_q;
   assign stall_o = busy_q && stall_q;
   assign line_o = line;
+  assign tag_parity_o = tag_parity_q;
   assign victim_o = victim_q;
   assign l2_req_valid_o = request_q;
   assign l2_req_line_o = line;

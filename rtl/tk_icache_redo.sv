@@ -28,6 +28,8 @@ module tk_icache_redo
 
     // PUSH AHEAD OF THE QUEUE
     // Pushed blocks are older than every queued one and listed oldest first.
+    // push_valid_i names the blocks that go back when push_i is high.
+    input logic                            push_i,
     input logic   [PUSH-1:0]               push_valid_i,
     input fetch_t [PUSH-1:0]               push_fetch_i,
     input logic   [PUSH-1:0]               push_wait_i,
@@ -38,6 +40,9 @@ module tk_icache_redo
 );
 
   localparam int unsigned CANDIDATES = PUSH + DEPTH;
+  localparam int unsigned LATE = FETCH_WIDTH;  // the blocks at I2
+  localparam int unsigned CHOICES = 2 ** LATE;
+  localparam int unsigned KEEP = CHOICES;  // nothing pushed
 
   typedef struct packed {
     fetch_t fetch;
@@ -76,19 +81,44 @@ module tk_icache_redo
   end
 
   // COMPACTION
+  // Whether the blocks at I2 go back is known only late in the cycle, so the
+  // queue is compacted for every choice of them, and for no push at all,
+  // and the choice is made last.
+  entry_t [KEEP:0][DEPTH-1:0] choice_entry;
+  logic [KEEP:0][ENTRY_COUNT_W-1:0] choice_count;
+
   always_comb begin
     int unsigned fill;
-    fill = 0;
-    entry_d = entry_q;
-    for (int unsigned k = 0; k < CANDIDATES; k++) begin
-      if (candidate_valid[k]) begin
-        if (fill < DEPTH) begin
-          entry_d[fill] = candidate[k];
+    logic taken;
+    for (int unsigned choice = 0; choice <= KEEP; choice++) begin
+      fill = 0;
+      choice_entry[choice] = entry_q;
+      for (int unsigned k = 0; k < CANDIDATES; k++) begin
+        if (k < LATE) begin
+          taken = choice != KEEP && choice[k];
+        end else if (k < PUSH) begin
+          taken = choice != KEEP && candidate_valid[k];
+        end else begin
+          taken = candidate_valid[k];
         end
-        fill++;
+        if (taken) begin
+          if (fill < DEPTH) begin
+            choice_entry[choice][fill] = candidate[k];
+          end
+          fill++;
+        end
       end
+      choice_count[choice] = (fill > DEPTH) ? ENTRY_COUNT_W'(DEPTH) : ENTRY_COUNT_W'(fill);
     end
-    count_d = (fill > DEPTH) ? ENTRY_COUNT_W'(DEPTH) : ENTRY_COUNT_W'(fill);
+  end
+
+  always_comb begin
+    entry_d = choice_entry[KEEP];
+    count_d = choice_count[KEEP];
+    if (push_i) begin
+      entry_d = choice_entry[push_valid_i[LATE-1:0]];
+      count_d = choice_count[push_valid_i[LATE-1:0]];
+    end
     if (flush_i || clear_i) begin
       count_d = '0;
     end
@@ -120,7 +150,7 @@ module tk_icache_redo
   always_comb begin
     total = 0;
     for (int unsigned k = 0; k < CANDIDATES; k++) begin
-      if (candidate_valid[k]) begin
+      if (candidate_valid[k] && (push_i || k >= PUSH)) begin
         total++;
       end
     end
