@@ -365,7 +365,14 @@ than three times, fails, since a case that never paired proves nothing.
        offset, with planted mispredictions besides
    * - ``pair_straddle``
      - a straddler between the windows of a pair, in one line and across a
-       line
+       line. The loop pairs its first two windows with the straddler in one
+       line. Every second pass retires the instruction after that straddler
+       as a redirect point, so fetch restarts at the next instruction with
+       the fetch buffer empty and that block heads the legacy issue queue
+       with the block behind it, which carries the second straddler in from
+       the next line. Both pairs must enter I1 at least three times, and the
+       second straddler must be taken exactly once from the younger block of
+       at least three of those pairs
    * - ``pair_empty_block``
      - a block ``[15..15]`` as the younger and as the older block of a pair
    * - ``pair_tight_loop``

@@ -174,7 +174,7 @@ param-runs: $(PARAM_STATUS)
 # failure is printed and counted apart, and does not fail the target. A pass
 # is printed as well, so that a mended fault is seen and the run taken off
 # this list.
-KNOWN_FAILING_RUNS := test-pair_double_miss test-pair_straddle
+KNOWN_FAILING_RUNS := test-pair_double_miss
 # The block after a block [15..15] is not cached for about 1,400 iterations.
 KNOWN_FAILING_RUNS += test-uoc_straddle_snoop-seed8
 

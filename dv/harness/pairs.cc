@@ -462,15 +462,70 @@ void pair_replay_younger(Bench& bench) {
             watch_replays(bench, watch, "young_a", "young_b", false));
 }
 
+// The loop pairs strad_a with the block behind it, which carries strad_one
+// in from the lower window. The block after that starts at the head of the
+// legacy issue queue only by chance, so every second pass retires
+// strad_point as a redirect point. Rename then restarts at strad_entry with
+// the fetch buffer empty, and that block heads the queue with every credit
+// free and the block behind it carrying strad_two in from the next line.
 void pair_straddle(Bench& bench) {
+  const unsigned kEvery = 2;  // passes over strad_point between redirect points
   Placement setup;
   setup.start = "strad_a";
   setup.odds = {{"strad_loop", 0.95}};
-  setup.wants = {{"strad_a", "strad_window_b"}, {"strad_window_b", "strad_window_c"}};
-  placement(bench, "pair_straddle", setup, [&bench](PairMonitor& monitor, const Symbols&) {
+  setup.wants = {{"strad_a", "strad_window_b"}, {"strad_entry", "strad_window_c"}};
+  struct State {
+    unsigned points = 0;
+    uint64_t loop_pairs = 0;  // strad_window_b and strad_window_c without a redirect
+    std::map<uint64_t, uint64_t> straddlers;  // strad_two taken, by younger block of an entry pair
+  };
+  auto state = std::make_shared<State>();
+
+  MonitorStep before = [&bench, state, kEvery](PairMonitor& monitor, const Symbols& symbols) {
+    uint64_t point = at(bench, symbols, "strad_point");
+    uint64_t entry = at(bench, symbols, "strad_entry");
+    uint64_t window_b = at(bench, symbols, "strad_window_b");
+    uint64_t window_c = at(bench, symbols, "strad_window_c");
+    uint64_t straddler = at(bench, symbols, "strad_two");
+    Special special;
+    special.name = "straddle point";
+    bench.stop_after_special = true;
+    unsigned passes = 0;
+    for (size_t i = 0; i + 1 < bench.trace.size(); i++) {
+      if (bench.trace.pc[i] != point || bench.trace.pc[i + 1] != entry) continue;
+      if (passes++ % kEvery) continue;
+      bench.trace.special[i] = special;
+      state->points++;
+    }
+
+    monitor.on_pair = [state, entry, window_b, window_c](const Block& older, const Block& younger) {
+      if (older.start_pc == window_b && younger.start_pc == window_c) state->loop_pairs++;
+      if (older.start_pc == entry && younger.start_pc == window_c && older.correct && younger.correct)
+        state->straddlers[younger.uid] = 0;
+    };
+    monitor.on_uop = [&bench, state, straddler](const ModelUop& uop, const Block& block, bool correct) {
+      if (!correct || uop.pc != straddler) return;
+      auto found = state->straddlers.find(block.uid);
+      if (found == state->straddlers.end()) return;
+      if (++found->second > 1)
+        bench.fail("straddler at " + hex(straddler) + " of the younger block seq " + std::to_string(block.seq) +
+                   " was taken twice");
+    };
+  };
+
+  MonitorStep after = [&bench, state](PairMonitor& monitor, const Symbols&) {
+    uint64_t delivered = 0;
+    for (const auto& [uid, taken] : state->straddlers) delivered += taken == 1;
+    std::printf("pair_straddle: %u redirect points, %zu pairs entered at strad_entry, %" PRIu64
+                " of them with the straddler taken once, %" PRIu64 " pairs of the loop across the line\n",
+                state->points, state->straddlers.size(), delivered, state->loop_pairs);
     if (monitor.carry_pairs < kMinPairs)
       bench.fail("only " + std::to_string(monitor.carry_pairs) + " pairs whose younger block has carry-in");
-  });
+    if (delivered < kMinPairs)
+      bench.fail("the straddler across the line of a pair was taken from its younger block only " +
+                 std::to_string(delivered) + " times");
+  };
+  placement(bench, "pair_straddle", setup, after, before);
 }
 
 void pair_empty_block(Bench& bench) {

@@ -95,7 +95,9 @@ young_b:
 
 # STRADDLERS BETWEEN THE WINDOWS OF A PAIR
 # strad_one crosses from the lower to the upper window of line 0x41c, and
-# strad_two from line 0x41c into line 0x41d.
+# strad_two from line 0x41c into line 0x41d. The test may redirect from
+# strad_point to strad_entry, so that the block of strad_entry is the first
+# one fetched.
 	.org	0x700
 strad_a:
 	.rept	7
@@ -105,7 +107,9 @@ strad_a:
 strad_one:
 	W addi	a3, a3, 1		# halfword 15
 strad_window_b = strad_one + 2
+strad_point:
 	c.addi	a2, 1
+strad_entry:
 	.rept	6
 	W addi	a4, a4, 1
 	.endr
