@@ -27,11 +27,31 @@ $(shell mkdir -p $(BUILD))
 # VERILATOR C++
 # Code that runs once (construction, initial blocks, settling) is compiled
 # without optimization, since at -O2 it takes half of every build and saves
-# nothing at run time. The evaluation code and the harnesses are at -O2.
+# nothing at run time. The evaluation code and the top-level harness are at
+# -O2, and the unit testbenches at -O1, which cuts their build time by about
+# a quarter and adds at most two seconds to their runs.
 # Output files are never grouped, because Verilator otherwise concatenates
 # them by the number of build jobs, and one changed line would then
 # recompile a whole group.
-VERILATOR_CXX := --output-groups 0 -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
+# Generated functions are split at 2,000 statements. Unsplit, the largest
+# function of the top level has about 40,000 lines, and its file alone took
+# a minute at -O2. Split, the top-level harness builds in two thirds of the
+# CPU time, and the longest directed test runs up to a fifth slower.
+verilator_cxx = --output-groups 0 --output-split-cfuncs 2000 \
+	-MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=$(1)
+VERILATOR_CXX := $(call verilator_cxx,-O2)
+UNIT_VERILATOR_CXX := $(call verilator_cxx,-O1)
+
+# Under a parallel make, Verilator's own make joins the caller's job server
+# through MAKEFLAGS and leaves out its -j, so that parallel builds share the
+# caller's slots. Verilation itself stays on one thread. No recipe is marked
+# with a plus for the job server, because the mutant script asks make -q for
+# a run's prerequisites, and a marked recipe would run there.
+VERILATOR_JOBS = --build-jobs $(1) --verilate-jobs 1
+
+# A make started from a recipe takes $(JOBS) slots of its own only when no
+# job server runs above it.
+PARALLEL = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 # Every Verilator build compiles through ccache when it is installed. The
 # cache sits below the build folder, so that no HOME is needed, and paths
@@ -102,7 +122,14 @@ lint-slang:
 	slang -f rtl/lint/slang.f -F $(RTL_LIST) $(MACRO_MODELS)
 
 # TESTS
-test: model-check test-aligner test-uop-cache test-top
+# The four parts build and run under one make with JOBS slots, so that one
+# part's builds overlap another's runs, and every part runs and reports even
+# after another fails. The top level is named first because its harness
+# build and its runs take longest.
+TEST_PARTS := test-top test-uop-cache test-aligner model-check
+
+test:
+	@$(MAKE) --no-print-directory -k -O $(PARALLEL) $(TEST_PARTS)
 
 sim4:
 	$(MAKE) test BUILD=$(BUILD)/sim4 VERILATOR='$(SIM4_VERILATOR)'

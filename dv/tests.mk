@@ -9,14 +9,15 @@ HARNESS_TIMEOUT ?= 120
 
 # Lint runs separately, so warnings do not stop the test build. Unknown values
 # are randomized so that the run does not depend on zeros.
-HARNESS_VFLAGS := --cc --exe --build --top-module $(TOP) \
-	--assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+HARNESS_MODEL_FLAGS := --cc --exe --top-module $(TOP) \
+	--assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -o tk_harness
+HARNESS_VFLAGS := $(HARNESS_MODEL_FLAGS) --build \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model" \
-	$(VERILATOR_CXX) -o tk_harness
+	$(VERILATOR_CXX)
 
 $(HARNESS): $(HARNESS_CXX_SOURCES) $(HARNESS_HEADERS) $(RTL_LIST) $(RTL_SOURCES) $(MACRO_MODELS)
 	@mkdir -p $(HARNESS_BUILD)
-	$(VERILATOR) $(HARNESS_VFLAGS) -j $(JOBS) -Mdir $(HARNESS_BUILD)/obj -F $(RTL_LIST) $(MACRO_MODELS) $(abspath $(HARNESS_CXX_SOURCES)) \
+	$(VERILATOR) $(HARNESS_VFLAGS) $(call VERILATOR_JOBS,$(JOBS)) -Mdir $(HARNESS_BUILD)/obj -F $(RTL_LIST) $(MACRO_MODELS) $(abspath $(HARNESS_CXX_SOURCES)) \
 		> $(HARNESS_BUILD)/build.log 2>&1 || { tail -40 $(HARNESS_BUILD)/build.log; exit 1; }
 	cp $(HARNESS_BUILD)/obj/tk_harness $@
 
@@ -83,26 +84,38 @@ $(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,upc-$(loop),\
 	$(call kernel_inputs,$(loop)) --uoc on --uoc-rate --mispredict 0 --seed $(SEED),$(call kernel_files,$(loop)))))
 
 # PARAMETER BUILDS
-# Each is a harness of its own and runs one kernel with the cache on. They
-# compile without optimization and with two jobs each, so that the builds
-# share the cores: a build takes about 1.5 CPU minutes this way, against 4.5
-# at -O2, and its run a few seconds.
+# Each is a harness of its own and runs one kernel with the cache on. The
+# model compiles without optimization, which takes a third of the CPU time
+# of -O2, and the run takes a few seconds. The harness objects are the
+# shipped build's, compiled once at -O2 and linked into every parameter
+# build. They are only valid while the model's class and DPI headers are the
+# shipped build's, so a build whose headers differ fails before it links.
 PARAM_BUILDS := uc8x4:UC_SETS_P=8,UC_WAYS_P=4 uc16x8:UC_SETS_P=16,UC_WAYS_P=8 \
 	uc32x4:UC_SETS_P=32,UC_WAYS_P=4 uc64x8:UC_SETS_P=64,UC_WAYS_P=8 ftq8:FTQ_ENTRIES=8 \
 	ftq16:FTQ_ENTRIES=16 uq24:UQ_ENTRIES=24
 PARAM_KERNEL := crc32
 PARAM_JOBS ?= 2
+HARNESS_OBJECTS = $(abspath $(addprefix $(HARNESS_BUILD)/obj/,$(notdir $(HARNESS_CXX_SOURCES:.cc=.o))))
+HARNESS_INTERFACE := V$(TOP).h V$(TOP)__Dpi.h
 
 param_name = $(word 1,$(subst :, ,$(1)))
 param_values = $(addprefix -G,$(subst $(comma), ,$(word 2,$(subst :, ,$(1)))))
 comma := ,
 
+# The model's own make runs here rather than through Verilator, so that it
+# can be given the harness objects.
 define param_build
-$(HARNESS_BUILD)/param-$(1)/tk_harness: $(HARNESS_CXX_SOURCES) $(HARNESS_HEADERS) $(RTL_LIST) $(RTL_SOURCES) $(MACRO_MODELS)
+$(HARNESS_BUILD)/param-$(1)/tk_harness: $(HARNESS) $(RTL_LIST) $(RTL_SOURCES) $(MACRO_MODELS)
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(HARNESS_VFLAGS) -CFLAGS -O0 -j $(PARAM_JOBS) $(2) -Mdir $$(@D)/obj \
-		-F $(RTL_LIST) $(MACRO_MODELS) $(abspath $(HARNESS_CXX_SOURCES)) > $$(@D)/build.log 2>&1 \
-		|| { tail -40 $$(@D)/build.log; exit 1; }
+	$(VERILATOR) $(HARNESS_MODEL_FLAGS) $(VERILATOR_CXX) --verilate-jobs 1 $(2) -Mdir $$(@D)/obj \
+		-F $(RTL_LIST) $(MACRO_MODELS) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+	@for header in $(HARNESS_INTERFACE); do \
+		cmp -s $(HARNESS_BUILD)/obj/$$$$header $$(@D)/obj/$$$$header || \
+			{ echo "$$@: $$$$header differs from the harness objects' own"; exit 1; }; \
+	done
+	$(MAKE) --no-print-directory $$(if $$(findstring jobserver,$$(MAKEFLAGS)),,-j$(PARAM_JOBS)) \
+		-C $$(@D)/obj -f V$(TOP).mk OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+		VK_USER_OBJS='$(HARNESS_OBJECTS)' tk_harness >> $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 	cp $$(@D)/obj/tk_harness $$@
 endef
 
@@ -137,7 +150,12 @@ $(foreach test,$(DIRECTED_TESTS),$(eval $(call harness_run,test-$(call directed_
 	--test $(call directed_name,$(test)) --elf $(call directed_program,$(test)) --seed $(SEED) \
 	+verilator+seed+$(SEED),$(call directed_program,$(test)))))
 
-harness-runs: $(HARNESS_STATUS)
+# The longest runs start first, so that none of them is left running alone
+# at the end of a parallel make.
+LONG_RUNS := test-decode_sweep test-power_gating_stream test-power_long_streak
+LONG_STATUS := $(LONG_RUNS:%=$(HARNESS_RUNS)/%.status)
+
+harness-runs: $(LONG_STATUS) $(filter-out $(LONG_STATUS),$(HARNESS_STATUS))
 param-runs: $(PARAM_STATUS)
 
 # KNOWN ISSUES
@@ -147,12 +165,16 @@ param-runs: $(PARAM_STATUS)
 # this list.
 KNOWN_FAILING_RUNS := test-pair_double_miss test-pair_straddle
 
-# The runs go through a second make so that they use JOBS cores even when
-# the test target itself runs serially. The parameter builds stay out of
-# harness-runs, which the mutant survey runs on every mutant.
-test-top: $(HARNESS) $(CASE_PROGRAMS)
+# The runs go through a second make, which takes JOBS slots when no job
+# server runs above it. The harness is named first, so that under a parallel
+# make its build starts ahead of the unit testbenches. The parameter builds
+# start next, ahead of the runs. They stay out of harness-runs, which the
+# mutant survey runs on every mutant. The programs and commit logs are made
+# before the second make starts, because the reference model check may make
+# them at the same time in the make above.
+test-top: $(HARNESS) $(CASE_PROGRAMS) $(SW_PROGRAMS) $(SW_COMMITS)
 	@rm -rf $(HARNESS_RUNS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) harness-runs param-runs || true
+	@$(MAKE) --no-print-directory -k $(PARALLEL) param-runs harness-runs || true
 	@dv/harness/targets.sh $(HARNESS_RUNS) $(SW_LOOPS)
 	@passed=0; failed=0; known=0; \
 	for status in $(HARNESS_STATUS) $(PARAM_STATUS); do \

@@ -16,6 +16,6 @@ test-aligner: $(ALIGNER_BUILD)/Vtb_aligner
 $(ALIGNER_BUILD)/Vtb_aligner: $(ALIGNER_PACKAGES) $(ALIGNER_TOP) $(ALIGNER_CXX) dv/model/tk_model.h \
 		$(wildcard rtl/tk_aligner*.sv rtl/*.svh)
 	@mkdir -p $(ALIGNER_BUILD)
-	$(VERILATOR) $(ALIGNER_FLAGS) -j $(or $(JOBS),1) -Mdir $(ALIGNER_BUILD) -o Vtb_aligner \
-		-CFLAGS "-std=c++17 -I$(abspath dv/model)" $(VERILATOR_CXX) \
+	$(VERILATOR) $(ALIGNER_FLAGS) $(call VERILATOR_JOBS,$(or $(JOBS),1)) -Mdir $(ALIGNER_BUILD) -o Vtb_aligner \
+		-CFLAGS "-std=c++17 -I$(abspath dv/model)" $(UNIT_VERILATOR_CXX) \
 		$(ALIGNER_PACKAGES) $(ALIGNER_TOP) $(abspath $(ALIGNER_CXX))

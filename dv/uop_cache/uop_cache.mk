@@ -20,26 +20,38 @@ uop_cache_ways = $(word 2,$(subst x, ,$(1)))
 .PHONY: test-uop-cache
 
 # Every size is built and run even after a failure, so that each one
-# reports. A size whose build fails, or is left out of date, fails.
+# reports, and the sizes build and run in parallel. A size whose build
+# fails leaves no status and fails.
+UOP_CACHE_RUNS = $(foreach size,$(UOP_CACHE_SIZES),$(UOP_CACHE_BUILD)/$(size)/run.status)
+
 test-uop-cache:
-	@$(MAKE) --no-print-directory -k $(UOP_CACHE_BINARIES) || true
+	@rm -f $(UOP_CACHE_RUNS)
+	@$(MAKE) --no-print-directory -k $(PARALLEL) $(UOP_CACHE_RUNS) || true
 	@status=0; for size in $(UOP_CACHE_SIZES); do \
-		binary=$(UOP_CACHE_BUILD)/$$size/Vtb_uop_cache; \
-		if ! $(MAKE) --no-print-directory -q $$binary; then \
-			echo "FAIL test-uop-cache $$size: the testbench or the unit does not build ($(UOP_CACHE_BUILD)/$$size/build.log)"; \
+		folder=$(UOP_CACHE_BUILD)/$$size; \
+		if [ ! -f $$folder/run.status ]; then \
+			echo "FAIL test-uop-cache $$size: the testbench or the unit does not build ($$folder/build.log)"; \
 			status=1; continue; \
 		fi; \
-		timeout $(UOP_CACHE_TIMEOUT) $$binary --seed $(SEED) \
-			|| { echo "FAIL test-uop-cache $$size: exit $$?"; status=1; }; \
+		cat $$folder/run.log; \
+		code=$$(cat $$folder/run.status); \
+		[ "$$code" = 0 ] || { echo "FAIL test-uop-cache $$size: exit $$code"; status=1; }; \
 	done; exit $$status
+
+# A testbench reached only through its run would otherwise be deleted as an
+# intermediate file.
+.PRECIOUS: $(UOP_CACHE_BUILD)/%/Vtb_uop_cache
+
+$(UOP_CACHE_BUILD)/%/run.status: $(UOP_CACHE_BUILD)/%/Vtb_uop_cache
+	@code=0; timeout $(UOP_CACHE_TIMEOUT) $< --seed $(SEED) > $(@D)/run.log 2>&1 || code=$$?; echo $$code > $@
 
 $(UOP_CACHE_BUILD)/%/Vtb_uop_cache: $(UOP_CACHE_TOP) $(UOP_CACHE_CXX) dv/uop_cache/uc_model.h dv/uop_cache/uop_cache.mk \
 		rtl/tk_pkg.sv rtl/tk_ram_1p.sv $(wildcard rtl/tk_uop_cache*.sv rtl/*.svh) \
 		$(MACRO_MODELS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(UOP_CACHE_FLAGS) -GSETS=$(call uop_cache_sets,$*) -GWAYS=$(call uop_cache_ways,$*) \
-		-j $(or $(JOBS),1) -Mdir $(@D) -o Vtb_uop_cache \
+		$(call VERILATOR_JOBS,$(or $(JOBS),1)) -Mdir $(@D) -o Vtb_uop_cache \
 		-CFLAGS "-std=c++17 -I$(abspath dv/uop_cache) -DUC_SETS_PARAM=$(call uop_cache_sets,$*) -DUC_WAYS_PARAM=$(call uop_cache_ways,$*)" \
-		$(VERILATOR_CXX) \
+		$(UNIT_VERILATOR_CXX) \
 		rtl/tk_pkg.sv $(UOP_CACHE_TOP) $(abspath $(UOP_CACHE_CXX)) \
 		> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
