@@ -352,10 +352,23 @@ if ((survey)); then
     echo "mutants: the micro-op cache testbench fails without a mutant" >&2
     bad=1
   fi
-else
+  ((!bad)) || exit 1
+  echo "mutants: baseline passes ($(($(date +%s) - started)) s)"
+fi
+
+# The baseline's named top-level runs go on beside the rows, and every one
+# must pass before any row is counted.
+base_runs=
+if ((!survey)); then
   top_runs=$(for test in $tests; do [[ $(kind "$test") == top ]] && echo "$RUNS/$test.status"; done || true)
-  [[ -z $top_runs ]] ||
-    make -C "$base" --no-print-directory -k -j"$jobs" $top_runs SEED="$seed" JOBS=1 >"$out/base-runs.log" 2>&1 || true
+  if [[ -n $top_runs ]]; then
+    make -C "$base" --no-print-directory -k -j"$jobs" $top_runs SEED="$seed" JOBS=1 >"$out/base-runs.log" 2>&1 &
+    base_runs=$!
+  fi
+fi
+
+judge_base() {
+  local test verdict bad=0
   for test in $tests; do
     case $(kind "$test") in
       top)
@@ -377,9 +390,8 @@ else
       bad=1
     fi
   done
-fi
-((!bad)) || exit 1
-echo "mutants: baseline passes ($(($(date +%s) - started)) s)"
+  return $bad
+}
 
 if ((survey)); then
   printf '%s\n' $ids | xargs -P "$jobs" -I{} "$0" --survey-one {}
@@ -390,7 +402,19 @@ fi
 
 # MUTANTS
 for id in $ids; do rm -f "$out/$id.status" "$out/$id.line"; done
-printf '%s\n' $ids | xargs -P "$jobs" -I{} "$0" --one {} | sort >"$out/results.tsv"
+# Rows on the top-level harness start first, because their builds take
+# longest, and the unit testbench rows fill the last free slots.
+order=()
+for id in $ids; do
+  if [[ $(bench "$(field "$id" 8)") == top ]]; then order+=("$id"); fi
+done
+for id in $ids; do
+  if [[ $(bench "$(field "$id" 8)") != top ]]; then order+=("$id"); fi
+done
+printf '%s\n' "${order[@]}" | xargs -P "$jobs" -I{} "$0" --one {} | sort >"$out/results.tsv"
+[[ -z $base_runs ]] || wait "$base_runs" || true
+judge_base || exit 1
+echo "mutants: baseline passes"
 cat "$out/results.tsv"
 
 # SUMMARY
