@@ -9,7 +9,11 @@ HARNESS_TIMEOUT ?= 120
 
 # Lint runs separately, so warnings do not stop the test build. Unknown values
 # are randomized so that the run does not depend on zeros.
-HARNESS_MODEL_FLAGS := --cc --exe --top-module $(TOP) \
+# Verilator's dataflow optimizer is off. It took a third of each of the 35
+# top-level verilations of a CI run (28 CPU seconds against 18), while the
+# harness compiled in the same time, a kernel run and random_init gave the
+# same output, and runs took within a tenth of their time.
+HARNESS_MODEL_FLAGS := --cc --exe --top-module $(TOP) -fno-dfg \
 	--assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -o tk_harness
 HARNESS_VFLAGS := $(HARNESS_MODEL_FLAGS) --build \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model" \
@@ -166,15 +170,17 @@ param-runs: $(PARAM_STATUS)
 KNOWN_FAILING_RUNS := test-pair_double_miss test-pair_straddle
 
 # The runs go through a second make, which takes JOBS slots when no job
-# server runs above it. The harness is named first, so that under a parallel
-# make its build starts ahead of the unit testbenches. The parameter builds
-# start next, ahead of the runs. They stay out of harness-runs, which the
-# mutant survey runs on every mutant. The programs and commit logs are made
-# before the second make starts, because the reference model check may make
-# them at the same time in the make above.
+# server runs above it. The harness is the first prerequisite, so that under
+# a parallel make its build starts ahead of the unit testbenches. Its runs
+# start before the parameter builds, because together they take only about
+# three CPU minutes, and a run among the builds' compile jobs could reach its
+# time limit. The parameter builds stay out of harness-runs, which the mutant
+# survey runs on every mutant. The programs and commit logs are made before
+# the second make starts, because the reference model check may make them
+# at the same time in the make above.
 test-top: $(HARNESS) $(CASE_PROGRAMS) $(SW_PROGRAMS) $(SW_COMMITS)
 	@rm -rf $(HARNESS_RUNS)
-	@$(MAKE) --no-print-directory -k $(PARALLEL) param-runs harness-runs || true
+	@$(MAKE) --no-print-directory -k $(PARALLEL) harness-runs param-runs || true
 	@dv/harness/targets.sh $(HARNESS_RUNS) $(SW_LOOPS)
 	@passed=0; failed=0; known=0; \
 	for status in $(HARNESS_STATUS) $(PARAM_STATUS); do \
