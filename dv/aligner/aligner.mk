@@ -13,7 +13,7 @@ ALIGNER_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial uniqu
 test-aligner: $(ALIGNER_BUILD)/Vtb_aligner
 	$(ALIGNER_BUILD)/Vtb_aligner --seed $(SEED)
 
-$(ALIGNER_BUILD)/Vtb_aligner: $(ALIGNER_PACKAGES) $(ALIGNER_TOP) $(ALIGNER_CXX) dv/model/tk_model.h \
+$(ALIGNER_BUILD)/Vtb_aligner: $(ALIGNER_PACKAGES) $(ALIGNER_TOP) $(ALIGNER_CXX) dv/model/tk_model.h dv/common/testbench.h \
 		$(wildcard rtl/tk_aligner*.sv rtl/*.svh)
 	@mkdir -p $(ALIGNER_BUILD)
 	$(VERILATOR) $(ALIGNER_FLAGS) $(call VERILATOR_JOBS,$(or $(JOBS),1)) -Mdir $(ALIGNER_BUILD) -o Vtb_aligner \

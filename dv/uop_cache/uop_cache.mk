@@ -45,7 +45,7 @@ test-uop-cache:
 $(UOP_CACHE_BUILD)/%/run.status: $(UOP_CACHE_BUILD)/%/Vtb_uop_cache
 	@code=0; timeout $(UOP_CACHE_TIMEOUT) $< --seed $(SEED) > $(@D)/run.log 2>&1 || code=$$?; echo $$code > $@
 
-$(UOP_CACHE_BUILD)/%/Vtb_uop_cache: $(UOP_CACHE_TOP) $(UOP_CACHE_CXX) dv/uop_cache/uc_model.h dv/uop_cache/uop_cache.mk \
+$(UOP_CACHE_BUILD)/%/Vtb_uop_cache: $(UOP_CACHE_TOP) $(UOP_CACHE_CXX) dv/uop_cache/uc_model.h dv/common/testbench.h dv/uop_cache/uop_cache.mk \
 		rtl/tk_pkg.sv rtl/tk_ram_1p.sv $(wildcard rtl/tk_uop_cache*.sv rtl/*.svh) \
 		$(MACRO_MODELS)
 	@mkdir -p $(@D)
