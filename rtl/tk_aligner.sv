@@ -31,11 +31,13 @@ module tk_aligner
   localparam int unsigned SPACE_W = $clog2(INST_QUEUE_DEPTH + 1);
   localparam int unsigned BUFFER_COUNT_W = $clog2(FETCH_BUF_DEPTH + 1);
   localparam int unsigned CREDIT_COUNT_W = $clog2(FETCH_WIDTH + 1);
+  localparam int unsigned BOUNDARIES = FETCH_WIDTH + 1;
   localparam halfword_t LAST_HALFWORD = HALFWORD_W'(HALFWORDS - 1);
 
   typedef logic [POSITIONS-1:0][15:0] halfwords_t;
   typedef logic [SLOT_COUNT_W-1:0] slot_count_t;
   typedef logic [SPACE_W-1:0] space_t;
+  typedef logic [SPACE_W:0] room_t;  // two full windows overflow space_t
 
   if (ALIGN_WIDTH != DECODE_WIDTH + 1) begin : g_width_check
     $error("the aligner adds exactly one fusion slot to the decode width");
@@ -120,16 +122,16 @@ module tk_aligner
   // or the one the micro-op cache hands over after its own block. The second
   // window carries the first window's dangling halfword. A taken block never
   // dangles, so its target never sees a carry.
-  logic           carry_valid_q;
-  logic    [15:0] carry_halfword_q;
-  logic           faulted_q;  // fault slot written, windows dropped until flush
-  logic           first_carry;
-  logic    [15:0] first_carry_halfword;
-  logic           second_carry;
-  logic    [15:0] second_carry_halfword;
-  marked_t        first_marked;
-  marked_t [ 1:0] second_choice;  // second window without and with a carry
-  marked_t        second_marked;
+  logic                      carry_valid_q;
+  logic    [           15:0] carry_halfword_q;
+  logic                      faulted_q;  // fault slot written, windows dropped until flush
+  logic                      first_carry;
+  logic    [           15:0] first_carry_halfword;
+  logic                      second_carry;
+  logic    [           15:0] second_carry_halfword;
+  logic    [ BOUNDARIES-1:0] boundary_carry;
+  marked_t [ BOUNDARIES-1:0] boundary;
+  marked_t [FETCH_WIDTH-1:0] marked;
 
   always_comb begin
     if (head[0].after_uoc) begin
@@ -144,43 +146,30 @@ module tk_aligner
   // BOUNDARIES
   // The second window's boundaries are found for both carry values beside
   // the first window's, and the first window's dangling flag picks one.
-  tk_aligner_boundary u_first_boundary (
-      .data_i       (head[0].data),
-      .start_hw_i   (head[0].start_hw),
-      .end_hw_i     (head[0].end_hw),
-      .taken_i      (head[0].taken),
-      .sequential_i (head[0].sequential),
-      .bkpt_mask_i  (head[0].bkpt_mask),
-      .fault_i      (head[0].fault),
-      .carry_valid_i(first_carry),
-      .slot_mask_o  (first_marked.slot_mask),
-      .slot_rank_o  (first_marked.slot_rank),
-      .last_rank_o  (first_marked.last_rank),
-      .fuse_o       (first_marked.fuse),
-      .bkpt_o       (first_marked.bkpt),
-      .tail_kind_o  (first_marked.tail_kind),
-      .fault_high_o (first_marked.fault_high),
-      .dangling_o   (first_marked.dangling)
-  );
+  // Boundary 0 is the first window, 1 and 2 the second without and with a
+  // carry.
+  assign boundary_carry = {1'b1, 1'b0, first_carry};
 
-  for (genvar c = 0; c < 2; c++) begin : g_second_boundary
-    tk_aligner_boundary u_second_boundary (
-        .data_i       (head[1].data),
-        .start_hw_i   (head[1].start_hw),
-        .end_hw_i     (head[1].end_hw),
-        .taken_i      (head[1].taken),
-        .sequential_i (head[1].sequential),
-        .bkpt_mask_i  (head[1].bkpt_mask),
-        .fault_i      (head[1].fault),
-        .carry_valid_i(c != 0),
-        .slot_mask_o  (second_choice[c].slot_mask),
-        .slot_rank_o  (second_choice[c].slot_rank),
-        .last_rank_o  (second_choice[c].last_rank),
-        .fuse_o       (second_choice[c].fuse),
-        .bkpt_o       (second_choice[c].bkpt),
-        .tail_kind_o  (second_choice[c].tail_kind),
-        .fault_high_o (second_choice[c].fault_high),
-        .dangling_o   (second_choice[c].dangling)
+  for (genvar b = 0; b < BOUNDARIES; b++) begin : g_boundary
+    localparam int unsigned Window = b == 0 ? 0 : 1;
+
+    tk_aligner_boundary u_boundary (
+        .data_i       (head[Window].data),
+        .start_hw_i   (head[Window].start_hw),
+        .end_hw_i     (head[Window].end_hw),
+        .taken_i      (head[Window].taken),
+        .sequential_i (head[Window].sequential),
+        .bkpt_mask_i  (head[Window].bkpt_mask),
+        .fault_i      (head[Window].fault),
+        .carry_valid_i(boundary_carry[b]),
+        .slot_mask_o  (boundary[b].slot_mask),
+        .slot_rank_o  (boundary[b].slot_rank),
+        .last_rank_o  (boundary[b].last_rank),
+        .fuse_o       (boundary[b].fuse),
+        .bkpt_o       (boundary[b].bkpt),
+        .tail_kind_o  (boundary[b].tail_kind),
+        .fault_high_o (boundary[b].fault_high),
+        .dangling_o   (boundary[b].dangling)
     );
   end
 
@@ -191,12 +180,13 @@ module tk_aligner
       second_carry = head[1].uoc_carry;
       second_carry_halfword = head[1].uoc_carry_bits;
     end else begin
-      second_carry = first_marked.dangling;
+      second_carry = boundary[0].dangling;
       second_carry_halfword = head[0].data[WINDOW_BITS-1-:16];
     end
   end
 
-  assign second_marked = second_carry ? second_choice[1] : second_choice[0];
+  assign marked[0] = boundary[0];
+  assign marked[1] = second_carry ? boundary[2] : boundary[1];
 
   // MARKED SLOTS
   function automatic slot_t mark(halfwords_t window_halfword, va_window_t va_window,
@@ -236,64 +226,61 @@ module tk_aligner
   logic        [FETCH_WIDTH-1:0][POSITIONS-1:0][HALFWORD_W-1:0] write_rank;
   slot_t       [FETCH_WIDTH-1:0][POSITIONS-1:0]                 write_slot;
   slot_count_t [FETCH_WIDTH-1:0]                                write_count;
-
-  assign write_mask[0]  = first_marked.slot_mask;
-  assign write_mask[1]  = second_marked.slot_mask;
-  assign write_rank[0]  = first_marked.slot_rank;
-  assign write_rank[1]  = second_marked.slot_rank;
-  assign write_count[0] = slot_count_t'(first_marked.last_rank) + 1'b1;
-  assign write_count[1] = slot_count_t'(second_marked.last_rank) + 1'b1;
-
-  halfwords_t [FETCH_WIDTH-1:0] halfword;
+  halfwords_t  [FETCH_WIDTH-1:0]                                halfword;
 
   assign halfword[0] = halfwords_t'({head[0].data, first_carry_halfword});
   assign halfword[1] = halfwords_t'({head[1].data, second_carry_halfword});
 
-  for (genvar q = 0; q < POSITIONS; q++) begin : g_mark
-    assign write_slot[0][q] = mark(
-        halfword[0],
-        head[0].va_window,
-        head[0].fault,
-        head[0].seq,
-        first_marked.slot_rank[q] == first_marked.last_rank,
-        first_marked.tail_kind,
-        first_marked.bkpt[q],
-        first_marked.fault_high,
-        first_marked.fuse[q],
-        q
-    );
-    assign write_slot[1][q] = mark(
-        halfword[1],
-        head[1].va_window,
-        head[1].fault,
-        head[1].seq,
-        second_marked.slot_rank[q] == second_marked.last_rank,
-        second_marked.tail_kind,
-        second_marked.bkpt[q],
-        second_marked.fault_high,
-        second_marked.fuse[q],
-        q
-    );
+  for (genvar w = 0; w < FETCH_WIDTH; w++) begin : g_write
+    assign write_mask[w]  = marked[w].slot_mask;
+    assign write_rank[w]  = marked[w].slot_rank;
+    assign write_count[w] = slot_count_t'(marked[w].last_rank) + 1'b1;
+
+    for (genvar q = 0; q < POSITIONS; q++) begin : g_mark
+      assign write_slot[w][q] = mark(
+          halfword[w],
+          head[w].va_window,
+          head[w].fault,
+          head[w].seq,
+          marked[w].slot_rank[q] == marked[w].last_rank,
+          marked[w].tail_kind,
+          marked[w].bkpt[q],
+          marked[w].fault_high,
+          marked[w].fuse[q],
+          q
+      );
+    end
   end
 
   // STAGE P
   // A window is written whole when the queue has room for its slots after
   // stage X's take. The second only follows the first in the same cycle.
   // Windows are dropped without a write after a fault slot until the flush.
-  space_t                   space;
+  // The room is compared for every take, and stage X's one-hot take picks
+  // the result, so the compare does not wait for the group.
+  space_t                   free;
+  logic   [  ALIGN_WIDTH:0] take;
+  logic   [  ALIGN_WIDTH:0] first_fits;
+  logic   [  ALIGN_WIDTH:0] pair_fits;
   logic   [FETCH_WIDTH-1:0] write;
   logic   [FETCH_WIDTH-1:0] fault;
-  logic   [      SPACE_W:0] pair_count;  // two full windows overflow space_t
+  room_t                    pair_count;
 
   for (genvar w = 0; w < FETCH_WIDTH; w++) begin : g_fault
     assign fault[w] = head[w].fault != FAULT_NONE;
   end
 
-  assign pair_count = (SPACE_W + 1)'(write_count[0]) + (SPACE_W + 1)'(write_count[1]);
-  assign write[0] = head_valid[0] && !faulted_q && !flush_i && space_t'(write_count[0]) <= space;
-  assign write[1] = head_valid[1] && write[0] && !fault[0] && pair_count <= (SPACE_W + 1)'(space);
-  assign pop[0] = head_valid[0] && !flush_i && (faulted_q || write[0]);
-  assign pop[1] = head_valid[1] && !flush_i && (faulted_q || write[1] || (write[0] && fault[0]));
+  assign pair_count = room_t'(write_count[0]) + room_t'(write_count[1]);
+
+  for (genvar t = 0; t <= ALIGN_WIDTH; t++) begin : g_fits
+    assign first_fits[t] = room_t'(write_count[0]) <= room_t'(free) + room_t'(t);
+    assign pair_fits[t]  = pair_count <= room_t'(free) + room_t'(t);
+  end
+
+  assign write[0] = head_valid[0] && !faulted_q && !flush_i && |(first_fits & take);
+  assign write[1] = head_valid[1] && write[0] && !fault[0] && |(pair_fits & take);
+  assign pop[0]   = head_valid[0] && !flush_i && (faulted_q || write[0]);
+  assign pop[1]   = head_valid[1] && !flush_i && (faulted_q || write[1] || (write[0] && fault[0]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,18 +290,18 @@ module tk_aligner
       carry_valid_q <= 1'b0;
       faulted_q <= 1'b0;
     end else if (write[1]) begin
-      carry_valid_q <= second_marked.dangling;
+      carry_valid_q <= marked[1].dangling;
       faulted_q <= fault[1];
     end else if (write[0]) begin
-      carry_valid_q <= first_marked.dangling;
+      carry_valid_q <= marked[0].dangling;
       faulted_q <= fault[0];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (write[1] && second_marked.dangling) begin
+    if (write[1] && marked[1].dangling) begin
       carry_halfword_q <= head[1].data[WINDOW_BITS-1-:16];
-    end else if (!write[1] && write[0] && first_marked.dangling) begin
+    end else if (!write[1] && write[0] && marked[0].dangling) begin
       carry_halfword_q <= head[0].data[WINDOW_BITS-1-:16];
     end
   end
@@ -329,7 +316,8 @@ module tk_aligner
       .write_mask_i (write_mask),
       .write_rank_i (write_rank),
       .write_slot_i (write_slot),
-      .space_o      (space),
+      .free_o       (free),
+      .take_o       (take),
       .slot_valid_o (slot_valid_o),
       .slot_o       (slot_o),
       .slot_ready_i (slot_ready_i)

@@ -462,15 +462,70 @@ void pair_replay_younger(Bench& bench) {
             watch_replays(bench, watch, "young_a", "young_b", false));
 }
 
+// The loop pairs strad_a with the block behind it, which carries strad_one
+// in from the lower window. The block after that starts at the head of the
+// legacy issue queue only by chance, so every second pass retires
+// strad_point as a redirect point. Rename then restarts at strad_entry with
+// the fetch buffer empty, and that block heads the queue with every credit
+// free and the block behind it carrying strad_two in from the next line.
 void pair_straddle(Bench& bench) {
+  const unsigned kEvery = 2;  // passes over strad_point between redirect points
   Placement setup;
   setup.start = "strad_a";
   setup.odds = {{"strad_loop", 0.95}};
-  setup.wants = {{"strad_a", "strad_window_b"}, {"strad_window_b", "strad_window_c"}};
-  placement(bench, "pair_straddle", setup, [&bench](PairMonitor& monitor, const Symbols&) {
+  setup.wants = {{"strad_a", "strad_window_b"}, {"strad_entry", "strad_window_c"}};
+  struct State {
+    unsigned points = 0;
+    uint64_t loop_pairs = 0;  // strad_window_b and strad_window_c without a redirect
+    std::map<uint64_t, uint64_t> straddlers;  // strad_two taken, by younger block of an entry pair
+  };
+  auto state = std::make_shared<State>();
+
+  MonitorStep before = [&bench, state, kEvery](PairMonitor& monitor, const Symbols& symbols) {
+    uint64_t point = at(bench, symbols, "strad_point");
+    uint64_t entry = at(bench, symbols, "strad_entry");
+    uint64_t window_b = at(bench, symbols, "strad_window_b");
+    uint64_t window_c = at(bench, symbols, "strad_window_c");
+    uint64_t straddler = at(bench, symbols, "strad_two");
+    Special special;
+    special.name = "straddle point";
+    bench.stop_after_special = true;
+    unsigned passes = 0;
+    for (size_t i = 0; i + 1 < bench.trace.size(); i++) {
+      if (bench.trace.pc[i] != point || bench.trace.pc[i + 1] != entry) continue;
+      if (passes++ % kEvery) continue;
+      bench.trace.special[i] = special;
+      state->points++;
+    }
+
+    monitor.on_pair = [state, entry, window_b, window_c](const Block& older, const Block& younger) {
+      if (older.start_pc == window_b && younger.start_pc == window_c) state->loop_pairs++;
+      if (older.start_pc == entry && younger.start_pc == window_c && older.correct && younger.correct)
+        state->straddlers[younger.uid] = 0;
+    };
+    monitor.on_uop = [&bench, state, straddler](const ModelUop& uop, const Block& block, bool correct) {
+      if (!correct || uop.pc != straddler) return;
+      auto found = state->straddlers.find(block.uid);
+      if (found == state->straddlers.end()) return;
+      if (++found->second > 1)
+        bench.fail("straddler at " + hex(straddler) + " of the younger block seq " + std::to_string(block.seq) +
+                   " was taken twice");
+    };
+  };
+
+  MonitorStep after = [&bench, state](PairMonitor& monitor, const Symbols&) {
+    uint64_t delivered = 0;
+    for (const auto& [uid, taken] : state->straddlers) delivered += taken == 1;
+    std::printf("pair_straddle: %u redirect points, %zu pairs entered at strad_entry, %" PRIu64
+                " of them with the straddler taken once, %" PRIu64 " pairs of the loop across the line\n",
+                state->points, state->straddlers.size(), delivered, state->loop_pairs);
     if (monitor.carry_pairs < kMinPairs)
       bench.fail("only " + std::to_string(monitor.carry_pairs) + " pairs whose younger block has carry-in");
-  });
+    if (delivered < kMinPairs)
+      bench.fail("the straddler across the line of a pair was taken from its younger block only " +
+                 std::to_string(delivered) + " times");
+  };
+  placement(bench, "pair_straddle", setup, after, before);
 }
 
 void pair_empty_block(Bench& bench) {
@@ -502,21 +557,23 @@ void pair_tight_loop(Bench& bench) {
   placement(bench, "pair_tight_loop", setup, after, before);
 }
 
-// Both lines of a pair are snooped out while rename holds the commit point
-// in the filler ahead of them, so that the next fetch of the pair misses
-// twice. The older block's miss must reach L2 first, and the pair must
-// enter I1 with both lines absent in at least one round.
+// Both lines of a pair are snooped out at a redirect point on the last
+// filler instruction, whose block shares the older block's line and is
+// delivered before the snoops. The predictor stops after that block, so
+// rename's redirect after the acks brings the pair in first, with both lines
+// absent and every credit free. The older block's miss must reach L2 first,
+// and the pair must enter I1 with both lines absent in at least one round.
 void pair_double_miss(Bench& bench) {
   const unsigned kRounds = 12;
-  const uint64_t kBackUp = 100;
+  const unsigned kEvery = 2;  // passes over the filler's end between redirect points
   legacy_only(bench);
   Symbols symbols = symbols_of(bench);
-  uint64_t fill = at(bench, symbols, "dm_fill");
   uint64_t older = at(bench, symbols, "dm_a");
   uint64_t younger = at(bench, symbols, "dm_b");
   bench.use_trace(tour_from(bench, symbols, "dm_fill", 60000, {{"dm_loop", 0.95}}));
   bench.options.mispredict = 0;
   bench.options.rename_stall = 0.2;
+  bench.stop_after_special = true;
   uint64_t older_line = bench.line_of(bench.trace.initial, older);
   uint64_t younger_line = bench.line_of(bench.trace.initial, younger);
 
@@ -524,7 +581,9 @@ void pair_double_miss(Bench& bench) {
   struct State {
     Step step = Step::kIdle;
     unsigned rounds = 0;
+    unsigned points = 0;
     uint64_t since = 0;
+    uint64_t redirects = 0;
     bool pair = false;
     std::vector<uint64_t> requests;
     unsigned both_pairs = 0;
@@ -534,25 +593,36 @@ void pair_double_miss(Bench& bench) {
   PairMonitor monitor(bench);
   monitor.attach();
 
-  monitor.on_uop = [&bench, state, fill, older_line, younger_line, kRounds](const ModelUop& uop, const Block&,
-                                                                           bool correct) {
+  // REDIRECT POINTS
+  // A round starts only when the last one is over. The predictor is held
+  // from the point until rename's redirect, because the snoop's resync
+  // would otherwise send it down a wrong path through both lines.
+  Special point;
+  point.name = "double-miss point";
+  point.action = [state, kRounds](Bench& b) {
     State& s = *state;
-    // The resync restarts at the window of the trigger, and U1 sends the
-    // legacy blocks two at a time, so the trigger moves between the second
-    // and the third window to give both phases of the pairs ahead.
-    uint64_t trigger = fill + 32 * (1 + s.rounds % 2);
-    if (!correct || uop.pc != trigger || s.step != Step::kIdle || s.rounds >= kRounds || bench.snoop_busy() ||
-        bench.now() < s.since + 300)
-      return;
+    if (s.step != Step::kIdle || s.rounds >= kRounds || b.snoop_busy()) return;
     s.step = Step::kStart;
-    bench.rename_hold = true;
+    s.redirects = b.redirects();
+    b.predictor_hold = true;
+    b.push_step([state] { return state->step == Step::kArmed; });
   };
+  unsigned passes = 0;
+  for (size_t i = 0; i + 1 < bench.trace.size(); i++) {
+    if (bench.trace.pc[i + 1] != older || bench.trace.pc[i] + bench.trace.length[i] != older) continue;
+    if (passes++ % kEvery == 0) {
+      bench.trace.special[i] = point;
+      state->points++;
+    }
+  }
 
   // The first snoop goes out from the next cycle's inputs, because a snoop
   // sent from a micro-op callback would count as taken before the design
   // saw it.
   bench.on_cycle = [&bench, state, older_line, younger_line] {
     State& s = *state;
+    if (bench.predictor_hold && s.step == Step::kArmed && bench.redirects() > s.redirects)
+      bench.predictor_hold = false;
     if (s.step != Step::kStart || bench.snoop_busy()) return;
     s.step = Step::kSnoop;
     bench.note("snoop both lines of the pair");
@@ -573,13 +643,9 @@ void pair_double_miss(Bench& bench) {
       s.pair = true;
   };
 
-  // Rename stays held for a while after the acks, so that the refetch
-  // backs up and the FTQ holds both blocks, with the pair flag, when they
-  // reach U1.
-  monitor.after_sample = [&bench, state, older_line, younger_line, kRounds, kBackUp] {
+  monitor.after_sample = [&bench, state, older_line, younger_line, kRounds] {
     State& s = *state;
     if (s.step != Step::kArmed) return;
-    if (bench.rename_hold && bench.now() >= s.since + kBackUp) bench.rename_hold = false;
     Vtk_frontend& d = bench.dut();
     uint64_t line = d.l2_req_line_o;
     if (d.l2_req_valid_o && d.l2_req_ready_i && (line == older_line || line == younger_line))
@@ -592,18 +658,17 @@ void pair_double_miss(Bench& bench) {
                  " went to L2 before the older block's line " + hex(older_line));
     if (complete) s.ordered++;
     if (complete && s.pair) s.both_pairs++;
-    bench.rename_hold = false;
+    bench.predictor_hold = false;
     s.rounds++;
     s.step = Step::kIdle;
-    s.since = bench.now();
     if (s.rounds == kRounds) bench.end_trace(4000);
   };
 
   bench.execute("pair_double_miss");
   monitor.print("pair_double_miss");
-  std::printf("pair_double_miss: %u rounds, %u with both lines refetched, %u with the pair in I1 before either "
-              "request\n",
-              state->rounds, state->ordered, state->both_pairs);
+  std::printf("pair_double_miss: %u redirect points, %u rounds, %u with both lines refetched, %u with the pair in "
+              "I1 before either request\n",
+              state->points, state->rounds, state->ordered, state->both_pairs);
   monitor.require_port();
   if (state->rounds < kRounds) bench.fail("only " + std::to_string(state->rounds) + " rounds");
   if (state->ordered < kRounds / 2)
