@@ -180,10 +180,18 @@ module tk_aligner_fetch_buffer #(
   end
 
   always_comb begin
-    empty_d = empty_after[pop_count];
-    single_d = single_after[pop_count];
-    first_pick_d = first_after[pop_count];
-    second_pick_d = second_after[pop_count];
+    empty_d = empty_after[0];
+    single_d = single_after[0];
+    first_pick_d = first_after[0];
+    second_pick_d = second_after[0];
+    for (int p = 1; p <= WIDTH; p++) begin
+      if (pop_count == take_t'(p)) begin
+        empty_d = empty_after[p];
+        single_d = single_after[p];
+        first_pick_d = first_after[p];
+        second_pick_d = second_after[p];
+      end
+    end
     if (flush_i) begin
       empty_d = 1'b1;
       single_d = 1'b0;
