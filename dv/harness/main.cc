@@ -1,10 +1,12 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <memory>
 #include <string>
 
 #include "bench.h"
 #include "directed.h"
+#include "figures.h"
 
 namespace {
 
@@ -13,7 +15,7 @@ void usage() {
                "usage: tk_harness --elf FILE --commits FILE [--uoc on|off] [--mispredict P]\n"
                "                  [--l2-latency N] [--rename-stall P] [--seed N] [--snoop-rate P]\n"
                "                  [--fence-i] [--parity-inject P] [--max-cycles N] [--legacy-ipc]\n"
-               "                  [--uoc-rate]\n"
+               "                  [--uoc-rate] [--figures]\n"
                "       tk_harness --test NAME [--elf FILE] [--seed N] [options as above]\n"
                "       tk_harness --list\n");
 }
@@ -35,6 +37,7 @@ bool integer(const char* text, uint64_t& value) {
 int main(int argc, char** argv) {
   harness::Options options;
   bool list = false;
+  bool figures = false;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.empty() || arg[0] == '+') continue;  // simulator plusargs
@@ -98,6 +101,8 @@ int main(int argc, char** argv) {
       options.test = value();
     } else if (arg == "--verbose") {
       options.verbose = true;
+    } else if (arg == "--figures") {
+      figures = true;
     } else if (arg == "--list") {
       list = true;
     } else {
@@ -133,5 +138,9 @@ int main(int argc, char** argv) {
   size_t slash = name.find_last_of('/');
   if (slash != std::string::npos) name = name.substr(slash + 1);
   if (name.size() > 4 && name.compare(name.size() - 4, 4, ".elf") == 0) name.resize(name.size() - 4);
-  return bench.run(name);
+  std::unique_ptr<harness::Figures> breakdown;
+  if (figures) breakdown = std::make_unique<harness::Figures>(bench);
+  status = bench.run(name);
+  if (breakdown) breakdown->print(name);
+  return status;
 }

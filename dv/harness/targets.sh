@@ -52,6 +52,15 @@ for kernel in "$@"; do
   fi
 done
 
+# Breakdown of legacy micro-ops and hit runs, from runs made with --figures
+for kernel in "$@"; do
+  for log in "$runs/kernel-$kernel-uoc.log" "$runs/upc-$kernel.log"; do
+    [[ -f $log ]] || continue
+    grep -h '^FIGURES .* legacy [a-z-]* .* micro-ops\|^FIGURES .* hit runs ended by [a-z]*:' "$log" |
+      sed "s/^FIGURES $kernel /FIGURES $(basename "$log" .log) /"
+  done
+done
+
 # The ten-micro-op window of the directed tests
 for log in "$runs"/test-uoc_*.log; do
   [[ -f $log ]] || continue
