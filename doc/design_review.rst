@@ -9,9 +9,10 @@ change to two blocks per cycle on the legacy path. Rows C1 to C4 come from a
 review of the changes made while the micro-op cache was built (the dangling
 halfword held in the tag flops, the taken flag, data banks without parity). Rows whose unit is not
 built yet say so, and their tests are in the test plan for that unit. Rows C5
-to C9 come from breaking down, on the crc32, collatz, strings, sort and memcpy
-kernels, where the micro-ops that the legacy path delivers with the micro-op
-cache on come from. Rows whose fix is not built say so.
+to C9 come from breaking down where the micro-ops that the legacy path
+delivers with the micro-op cache on come from, first on the crc32, collatz,
+strings, sort and memcpy kernels and then on all ten (see "Micro-op cache
+figures" below). Rows whose fix is not built say so.
 
 .. list-table::
    :header-rows: 1
@@ -244,7 +245,12 @@ cache on come from. Rows whose fix is not built say so.
        ``uoc_snoop_cached`` then delivered old bytes after a snoop at some
        seeds. The cause was the FTQ's snoop compare, which skipped retained
        blocks whose translation had not returned, and it passes at seeds 1 to
-       12 since that compare was mended.
+       12 since that compare was mended. The window budget of ``min(3,
+       WAYS)`` ways is now the larger cause: with the marks a window that
+       needs four or five lines keeps three and refuses the rest at every
+       build. A budget of six ways raised the share on every kernel in a
+       trial (crc32 56.1% to 85.1%), and was handed to the micro-op cache's
+       owner, not built.
      - ``make test`` case ``uoc_snoop_cached`` at seeds 1 to 12, then the
        share and data-read figures of every kernel
    * - C6
@@ -252,7 +258,13 @@ cache on come from. Rows whose fix is not built say so.
        probed, goes to the legacy path and is built again, only to be
        dropped as a duplicate in its write slot. The single build buffer is
        busy meanwhile and passes over blocks that are not cached (the largest
-       cause of blocks never built on every kernel measured).
+       cause of blocks never built on every kernel measured). Without
+       planted mispredictions this locks a loop out of the cache for good.
+       In the reference loops of fusion and nops the first block is a taken
+       target that is never built, because every pass the buffer is holding
+       the duplicate of a later block of the loop (0x10080 in fusion, 0x10040
+       in nops) when it arrives. That loop gives 35.2% of fusion's micro-ops
+       and 14.5% of nops' in the runs without mispredictions.
      - target miss (85%)
      - Not built. Tried: block 0's key compare at U1 also reports a valid
        entry with the same key for either carry-in, and such a legacy block
@@ -260,13 +272,20 @@ cache on come from. Rows whose fix is not built say so.
        every legacy block whose filter bit was set a build candidate, and
        ``make test-uop-cache`` test ``random_filter`` failed on a build that
        its model expected, so the rule would change in the specification
-       first.
+       first. Tried again with the filter left as it is: a legacy block that
+       U1 did not probe and whose key has a valid entry for either carry-in
+       is not a build candidate. Without planted mispredictions the loops
+       are cached again (fusion 61.5% to 98.2%, nops 79.8% to 96.4%) and
+       ``upc-nops`` gives 6.00, but the share of the kernel runs moved by
+       -4.0 to +0.1 points (nops 77.3% to 73.3%), so matching either carry-in
+       is too coarse as it stands. Handed to the owners of the build buffer
+       and the path controller.
      - none
    * - C7
      - In legacy mode only taken targets are probed. After one block of a
        loop misses, the blocks behind it stay on the legacy path until the
-       back edge, although their entries are valid (6% to 12% of all
-       micro-ops on the kernels measured). Probing them as U1 does today is
+       back edge, although their entries are valid (4% to 14% of all
+       micro-ops on the ten kernels). Probing them as U1 does today is
        unsafe because their carry-in depends on the legacy block before
        them, which U1 has not decoded.
      - target miss (85%)
@@ -277,7 +296,15 @@ cache on come from. Rows whose fix is not built say so.
        so a wrong assumption is found before any of its micro-ops is
        written. It then refuses the group and requests a resync, which
        restarts at the straddler's PC. It changes the aligner's done report,
-       the write order and the resync sources.
+       the write order and the resync sources, and the specification, which
+       looks up a block in legacy mode only when it is not sequential.
+       Measured on a scratch copy that probed such a block only where its
+       carry-in was clear (taken from the testbench, so no resync was
+       needed), the share moved by -1.0 to +3.0 points (crc32 56.1% to
+       58.7%, nops 77.3% to 80.3%, saxpy 77.1% to 76.1%, fusion 80.0% to
+       79.1%), which does not pay for the change. Probing with carry-in
+       clear and no check delivered wrong micro-ops on crc32, memcpy,
+       strings, matmul and collatz, where a straddler was lost.
      - needs a test with a straddler at the end of a legacy window ahead of
        a cached block, in stream and legacy mode
    * - C8
@@ -285,20 +312,399 @@ cache on come from. Rows whose fix is not built say so.
        consecutive windows. Its three lines per iteration sit two in one bank
        and one in the other, so reads in block order pair only two of every
        three lines and the loop streams at one iteration in two cycles
-       (5.0 micro-ops per cycle).
+       (5.0 micro-ops per cycle). The five hit runs that ``upc-crc32``
+       measures (5.12) include this loop. The other 660 hit runs of the
+       program last under 16 cycles, and 641 of all 665 runs end at a block
+       of ``crc32_bitwise``'s loop (0x10028) or of the table-building loop
+       (0x100a8), whose windows need five and four lines and keep three
+       (C5).
      - target miss (5.5)
      - Not built. Proposed: keep the last two lines read from each bank in
        registers tagged by row and cleared by a build write to that row, so
        a loop rereads its lines without a bank access. It breaks the
        statement that reads meeting in one bank are serialized, which
        ``make test-uop-cache`` test ``bank_same_serialize`` checks, so the
-       specification would change first.
+       specification would change first. A window budget of four ways lets
+       the table-building loop stream at 6.0, and six ways the
+       ``crc32_bitwise`` loop as well, which lifts the figure to 5.51 or
+       5.70 while the table loop stays at 5.1.
      - none yet
    * - C9
      - collatz's hot loop is two blocks of one and four micro-ops. The
        predictor port and U1 take two blocks per cycle, so the loop streams
-       at one iteration and five micro-ops per cycle at best.
+       at one iteration and five micro-ops per cycle at best. Most hit runs
+       end at block 0x10024, whose window holds more lines than three ways
+       (C5). Its even path is two one-line entries of window 0x10020, whose
+       first lines prefer the same bank and are read one per cycle.
      - target miss (5.5)
      - None within the specification, whose predictor port carries two
-       blocks per cycle.
+       blocks per cycle. A window budget of four ways gave 5.28. Six ways
+       gave 3.90, because the even path then streams as well, at one line
+       per cycle. Balancing a window's first lines across the banks mended
+       that (5.59) but slowed saxpy and matmul (see "Micro-op cache
+       figures").
      - ``make test`` run ``upc-collatz``
+
+Micro-op cache figures
+----------------------
+
+We broke the micro-op cache figures of ``make test SEED=11`` down on this
+tree to find why the data-read reduction fell with the two-block legacy
+path, why nops has no hit run of 32 cycles, and what raises the share. The
+kernel runs were repeated with ``--figures``, which attributes every legacy
+micro-op to the block it belongs to and records what ends each hit run, and
+``dv/harness/targets.sh`` prints those lines when a log holds them. Trials
+of RTL changes ran on scratch copies of the tree and are not built.
+
+A legacy block is sorted by how it reached the legacy path.
+
+- *Unprobed* blocks are sequential blocks behind a legacy block, which U1
+  does not look up in legacy mode.
+- *Missed* blocks were looked up (in stream mode, or as a taken target or
+  the first block after a flush) and missed.
+- Either kind is *cached* when an earlier block with the same key was
+  delivered from the micro-op cache in the same run, so its entry was
+  evicted, invalidated or is still valid but was not probed. Otherwise it
+  is *cold*, which means it was never built or was built and never hit.
+
+Data reads
+~~~~~~~~~~
+
+The cache-off run now counts a pair of blocks in one window as one bank
+read (doc/interface.rst, ``CNT_IC_DATA_READS``), where the tree before the
+two-block legacy path counted one read per block. A scratch copy of this
+tree that counts one read per block read at I1 gives the third column. The
+tree before the two-block path (commit 9683f0f) is in the fourth column,
+and the same tree with this tree's used marks in the fifth, since the marks
+were measured before the two-block path but landed after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - this tree
+     - one read per block
+     - 9683f0f
+     - 9683f0f with the marks
+     - this tree, no mispredictions
+   * - collatz
+     - 39%
+     - 43%
+     - 35%
+     - 44%
+     - 81%
+   * - compressed
+     - 55%
+     - 55%
+     - 29%
+     - 62%
+     - 98%
+   * - crc32
+     - 35%
+     - 39%
+     - 34%
+     - 34%
+     - 83%
+   * - fusion
+     - 53%
+     - 53%
+     - 57%
+     - 59%
+     - 70%
+   * - matmul
+     - 46%
+     - 47%
+     - 48%
+     - 50%
+     - 91%
+   * - memcpy
+     - 47%
+     - 51%
+     - 43%
+     - 56%
+     - 95%
+   * - nops
+     - 50%
+     - 52%
+     - 35%
+     - 49%
+     - 81%
+   * - saxpy
+     - 48%
+     - 50%
+     - 42%
+     - 50%
+     - 87%
+   * - sort
+     - 47%
+     - 52%
+     - 46%
+     - 52%
+     - 95%
+   * - strings
+     - 36%
+     - 37%
+     - 32%
+     - 34%
+     - 70%
+
+On these runs crc32 did not fall (34% on both older trees, 35% now), but it
+would read 39% under the old rule, so the rule hides a gain of about four
+points.
+Collatz fell from 44% to 39%, and the rule accounts for four of the five
+points. Fusion fell from 59% to 53%, and the rule for none of it. Its
+cache-on run reads 7,373 rows where the older tree with the marks read
+6,607, and its cache-off run 15,670 where it read 16,088. Without planted
+mispredictions fusion reads 2,912 rows with the cache on against 130 on
+the older tree, because the C reference loop at its end is never built on
+this tree (C6). Keeping unprobed cached blocks out of the build buffer
+raises fusion's reduction to 56% (see the trials below), which leaves about
+three points to the cache-off run's fewer reads and to the wrong paths.
+
+Most reads of the cache-on run come from the planted mispredictions, and
+they are made in the cache-off run as well. Every wrong path starts at a
+random halfword within 1 KiB of the block or anywhere in the program, so
+its blocks rarely match a cached key and are read on the legacy path until
+the redirect. With mispredictions the cache-on run makes 2.1 to 3.8 bank
+reads per legacy block that it delivers, against 1.4 in the cache-off run.
+On crc32 8,330 of the 9,943 cache-on reads (84%) go away when nothing is
+mispredicted, so the reduction could not pass 45% on that run even with
+every correct-path block cached. The last column gives the same runs with
+``--mispredict 0``. The 80% target is within reach of the cache only
+without planted mispredictions, or with wrong paths that stay in hot code.
+
+Hit runs
+~~~~~~~~
+
+In ``upc-nops`` every hit run ends at a legacy block, and none at a
+redirect, a resync or a snoop (the run has none). 292 of the 308 runs end
+at block 0x110ee (``skip``), the target of the branch that is taken every
+other pass. Window 0x110e0 needs four one-line entries (the ``run_end``
+block for both branch outcomes, ``skip`` and the jump's target), and the
+window budget keeps three. The used marks keep the three that hit, so
+``skip`` is refused at every build and counted in ``CNT_UOC_ABORTS``. With
+a window budget of four ways ``upc-nops`` gives one hit run of 3,803 cycles
+at 5.62 micro-ops per cycle. On 9683f0f and
+on 9683f0f with the marks, the one hit run of ``upc-nops`` (2,355 cycles
+at 6.00) was the C reference loop at the end of the program, not the nops
+loop, whose window already lacked a way for ``skip``. On this tree that
+loop is never built (C6), so no run is left, and the two-block legacy path
+took it away, not the marks. Keeping unprobed cached blocks out of the
+build buffer brings it back (2,339 cycles at 6.00).
+
+In ``upc-crc32`` and ``upc-collatz`` the runs end the same way, at blocks
+of windows that need more than three lines (C8, C9).
+
+Share
+~~~~~
+
+Wrong-path micro-ops count in the share, and the planted mispredictions go
+to cold code. On the kernel runs 7.2% (compressed) to 16.4% (collatz) of
+all micro-ops are wrong-path micro-ops from the legacy path, so collatz
+(16.4%) and matmul (15.2%) cannot reach 85% unless wrong-path blocks hit as
+well.
+
+The table gives the share of all micro-ops that each source delivered on
+the legacy path, from the ``kernel-NAME-uoc`` runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - share
+     - unprobed cached
+     - unprobed cold
+     - missed cached
+     - missed cold
+   * - collatz
+     - 51.0%
+     - 5.3%
+     - 7.2%
+     - 23.8%
+     - 12.7%
+   * - compressed
+     - 79.4%
+     - 4.3%
+     - 4.5%
+     - 2.9%
+     - 8.9%
+   * - crc32
+     - 56.1%
+     - 5.2%
+     - 3.3%
+     - 26.0%
+     - 9.4%
+   * - fusion
+     - 80.0%
+     - 4.2%
+     - 5.4%
+     - 1.4%
+     - 9.0%
+   * - matmul
+     - 64.5%
+     - 6.2%
+     - 7.5%
+     - 8.6%
+     - 13.2%
+   * - memcpy
+     - 82.6%
+     - 4.9%
+     - 3.2%
+     - 2.8%
+     - 6.5%
+   * - nops
+     - 77.3%
+     - 5.6%
+     - 5.3%
+     - 2.7%
+     - 9.1%
+   * - saxpy
+     - 77.1%
+     - 6.3%
+     - 4.3%
+     - 4.8%
+     - 7.6%
+   * - sort
+     - 77.1%
+     - 5.3%
+     - 4.0%
+     - 6.1%
+     - 7.4%
+   * - strings
+     - 52.4%
+     - 14.1%
+     - 7.3%
+     - 17.3%
+     - 8.8%
+
+The missed cached micro-ops of crc32, collatz and strings are entries that
+the window budget turned out (C5). We tried these changes on scratch copies
+of the RTL.
+
+- *Budget 4* and *budget 6* let the entries of one window use four or six
+  ways, with the used marks unchanged.
+- *Balanced banks* adds to budget 6 that an entry's first line prefers the
+  bank holding fewer first lines of its window's entries. A tie keeps the
+  set parity.
+- *C7* probes a sequential block 0 in legacy mode when its carry-in is
+  clear, which the testbench supplies (row C7).
+- *No duplicate builds* keeps a legacy block that U1 did not probe, and
+  whose key has a valid entry for either carry-in, from being a build
+  candidate (row C6). The last column combines it with budget 6.
+
+Every run of the table passed. Each cell gives the share, the reduction in
+data reads and the micro-ops per cycle, from ``kernel-NAME``,
+``kernel-NAME-uoc`` and ``upc-NAME``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - this tree
+     - budget 4
+     - budget 6
+     - budget 6, balanced banks
+     - C7
+     - no duplicate builds
+     - budget 6, no duplicate builds
+   * - collatz
+     - 51.0%, 39%, 5.09
+     - 64.3%, 44%, 5.28
+     - 78.8%, 55%, 3.90
+     - 78.2%, 54%, 5.59
+     - 52.0%, 39%, 5.09
+     - 49.0%, 38%, 5.11
+     - 79.3%, 56%, 3.90
+   * - compressed
+     - 79.4%, 55%, 5.99
+     - 80.9%, 58%, 5.99
+     - 83.2%, 58%, 5.99
+     - 83.9%, 60%, 5.99
+     - 81.7%, 56%, 5.99
+     - 79.6%, 52%, 5.99
+     - 83.6%, 56%, 5.99
+   * - crc32
+     - 56.1%, 35%, 5.12
+     - 77.6%, 45%, 5.51
+     - 85.1%, 47%, 5.70
+     - 87.0%, 53%, 5.70
+     - 58.7%, 36%, 5.12
+     - 55.6%, 33%, 5.12
+     - 85.8%, 51%, 5.70
+   * - fusion
+     - 80.0%, 53%, 5.63
+     - 79.9%, 51%, 5.63
+     - 80.6%, 54%, 5.63
+     - 83.0%, 58%, 5.63
+     - 79.1%, 53%, 5.63
+     - 80.1%, 56%, 5.76
+     - 82.6%, 54%, 5.76
+   * - matmul
+     - 64.5%, 46%, 5.98
+     - 74.7%, 52%, 5.94
+     - 79.3%, 53%, 5.94
+     - 79.5%, 53%, 4.38
+     - 66.1%, 50%, 5.98
+     - 64.5%, 49%, 5.98
+     - 79.6%, 56%, 5.94
+   * - memcpy
+     - 82.6%, 47%, 5.55
+     - 85.4%, 50%, 5.55
+     - 87.7%, 52%, 5.55
+     - 87.1%, 51%, 5.55
+     - 84.8%, 50%, 5.55
+     - 81.4%, 47%, 5.65
+     - 88.6%, 55%, 5.65
+   * - nops
+     - 77.3%, 50%, none
+     - 81.1%, 56%, 5.62
+     - 81.6%, 56%, 5.62
+     - 82.5%, 55%, 5.84
+     - 80.3%, 55%, none
+     - 73.3%, 45%, 6.00
+     - 80.6%, 52%, 5.76
+   * - saxpy
+     - 77.1%, 48%, 5.99
+     - 79.4%, 50%, 5.99
+     - 82.0%, 53%, 6.00
+     - 80.2%, 49%, 5.21
+     - 76.1%, 47%, 5.99
+     - 76.9%, 49%, 5.99
+     - 81.9%, 52%, 6.00
+   * - sort
+     - 77.1%, 47%, 5.97
+     - 81.3%, 50%, 5.98
+     - 86.2%, 57%, 5.98
+     - 85.0%, 56%, 5.71
+     - 79.7%, 50%, 5.97
+     - 77.7%, 46%, 5.97
+     - 84.7%, 52%, 5.98
+   * - strings
+     - 52.4%, 36%, 5.91
+     - 60.9%, 39%, 5.72
+     - 72.1%, 45%, 5.92
+     - 73.7%, 48%, 5.92
+     - 51.9%, 37%, 5.91
+     - 51.1%, 36%, 5.81
+     - 74.1%, 46%, 5.77
+
+The window budget gives the largest gain, and it stays within the
+specification. It changes the allocation rule in doc/microarchitecture.rst
+(``min(3, WAYS)`` ways per window) and the window check of the micro-op
+cache testbench. No variant raises every figure. Budget 4 lowers the
+micro-ops per cycle of strings (5.91 to 5.72) and matmul (5.98 to 5.94), and
+budget 6 those of collatz (5.09 to 3.90), because loops that were on the
+legacy path become hit runs at a lower rate. On collatz it is the even
+path, whose two one-line entries read one bank each pass. Balancing the
+banks mends collatz (5.59) but costs saxpy (5.21) and matmul (4.38), which
+we did not trace. The first-line bank rule needs more work before the
+budget is raised.
+
+The two changes together reach the share and data-read targets on every
+kernel when nothing is mispredicted. With ``--mispredict 0`` and the other
+kernel flags, budget 6 with no duplicate builds gives a share of 94.1%
+(strings) to 98.6% (memcpy, compressed) and 95.0% to 98.4% fewer data
+reads. With the planted mispredictions the share is 74.1% to 88.6% and the
+reduction 45.6% to 56.5%, which the wrong paths bound as shown above. We
+handed the budget and the duplicate rule to the owners of the micro-op
+cache and the path controller with these figures. Neither is built.
