@@ -245,12 +245,12 @@ figures" below). Rows whose fix is not built say so.
        ``uoc_snoop_cached`` then delivered old bytes after a snoop at some
        seeds. The cause was the FTQ's snoop compare, which skipped retained
        blocks whose translation had not returned, and it passes at seeds 1 to
-       12 since that compare was mended. The window budget of ``min(3,
-       WAYS)`` ways is now the larger cause: with the marks a window that
-       needs four or five lines keeps three and refuses the rest at every
-       build. A budget of six ways raised the share on every kernel in a
-       trial (crc32 56.1% to 85.1%), and was handed to the micro-op cache's
-       owner, not built.
+       12 since that compare was mended. The window budget of
+       ``min(3, WAYS)`` ways is now the larger cause. With the marks a
+       window that needs four or five lines keeps three and refuses the
+       rest at every build. A budget of six ways raised the share on every
+       kernel in a trial (crc32 56.1% to 85.1%), and was handed to the
+       micro-op cache's owner, not built.
      - ``make test`` case ``uoc_snoop_cached`` at seeds 1 to 12, then the
        share and data-read figures of every kernel
    * - C6
@@ -263,8 +263,9 @@ figures" below). Rows whose fix is not built say so.
        In the reference loops of fusion and nops the first block is a taken
        target that is never built, because every pass the buffer is holding
        the duplicate of a later block of the loop (0x10080 in fusion, 0x10040
-       in nops) when it arrives. That loop gives 35.2% of fusion's micro-ops
-       and 14.5% of nops' in the runs without mispredictions.
+       in nops) when it arrives. The blocks of that loop behind its head give
+       35.2% of fusion's micro-ops and 14.5% of nops' in the runs without
+       mispredictions.
      - target miss (85%)
      - Not built. Tried: block 0's key compare at U1 also reports a valid
        entry with the same key for either carry-in, and such a legacy block
