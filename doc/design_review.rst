@@ -478,19 +478,21 @@ Hit runs
 ~~~~~~~~
 
 In ``upc-nops`` every hit run ends at a legacy block, and none at a
-redirect, a resync or a snoop (the run has none). 292 of the 308 runs end
+redirect, a resync or a snoop (the run has none). A cycle in which rename
+takes nothing does not end a run. 292 of the 308 runs end
 at block 0x110ee (``skip``), the target of the branch that is taken every
 other pass. Window 0x110e0 needs four one-line entries (the ``run_end``
 block for both branch outcomes, ``skip`` and the jump's target), and the
 window budget keeps three. The used marks keep the three that hit, so
 ``skip`` is refused at every build and counted in ``CNT_UOC_ABORTS``. With
 a window budget of four ways ``upc-nops`` gives one hit run of 3,803 cycles
-at 5.62 micro-ops per cycle. On 9683f0f and
-on 9683f0f with the marks, the one hit run of ``upc-nops`` (2,355 cycles
-at 6.00) was the C reference loop at the end of the program, not the nops
-loop, whose window already lacked a way for ``skip``. On this tree that
-loop is never built (C6), so no run is left, and the two-block legacy path
-took it away, not the marks. Keeping unprobed cached blocks out of the
+at 5.62 micro-ops per cycle.
+
+On 9683f0f, with or without the marks, the one hit run of ``upc-nops``
+(2,355 cycles at 6.00) was the C reference loop at the end of the program,
+not the nops loop, whose window already lacked a way for ``skip``. On this
+tree that loop is never built (C6), so no run is left. The two-block legacy
+path took it away, not the marks. Keeping unprobed cached blocks out of the
 build buffer brings it back (2,339 cycles at 6.00).
 
 In ``upc-crc32`` and ``upc-collatz`` the runs end the same way, at blocks
