@@ -263,12 +263,17 @@ Fetch buffer
 
 The buffer is a ring that takes up to two windows and gives up to two per
 cycle. When it holds fewer than two, arriving windows go straight to P in the
-same cycle. The bypass selects come from flops of their own (empty, one
-entry) rather than from a compare on the count, because they sit in front
-of the whole window. A window's credit returns in the cycle after P retires
-it, one bit per window. Two credits can come back in one cycle even when the
-cache sends one window per cycle, because two buffered windows can retire
-together.
+same cycle. The head selects sit in front of the whole window, so they come
+from flops of their own rather than from the read pointer and the count:
+one-hot picks of the two oldest stored entries, and the empty and one-entry
+flags for the bypass. Each head is then an AND-OR over the stored entries
+and the arriving windows. The pops are known only at the end of P, so the
+next picks and flags are found beforehand for every pop count (0, 1 or 2)
+from the pointer, the count and the pushes, and the pops select one set.
+
+A window's credit returns in the cycle after P retires it, one bit per
+window. Two credits can come back in one cycle even when the cache sends one
+window per cycle, because two buffered windows can retire together.
 
 Stage P
 ~~~~~~~
@@ -295,10 +300,12 @@ the first window's result selects one:
   dangling first half after the loop).
 
 P writes a window whole or not at all. The free space it compares against
-includes the entries X takes in the same cycle. The second window is written
-only beside the first and only when both fit, and a window that does not fit
-becomes the first window of the next cycle, with its carry held in a flop. A
-window gives 1 to 16 entries, so a full window always fits the empty queue.
+includes the entries X takes in the same cycle. P compares its counts with the
+free space plus every take from 0 to 5 while X forms the group, and X's
+one-hot take picks the result. The second window is written only beside the
+first and only when both fit, and a window that does not fit becomes the first
+window of the next cycle, with its carry held in a flop. A window gives 1 to
+16 entries, so a full window always fits the empty queue.
 
 After a fault entry is written, P drops every window without a write until
 the flush, and still returns their credits.
@@ -307,11 +314,15 @@ Instruction queue
 ~~~~~~~~~~~~~~~~~
 
 The queue holds ``INST_QUEUE_DEPTH`` ``slot_t`` entries in flops, with binary
-head and tail pointers and a count. Entry e takes the marked position whose
-rank is the entry's offset from the tail. Offsets at or past the first
-window's count take the second window's position whose rank is the offset
-less that count. The write is a compare per entry and position followed by
-an AND-OR, so there is no serial chain across the halfwords.
+head and tail pointers and a count. The fetch buffer and the queue keep their
+pointers and count in the same ring block (``tk_aligner_ring``), which adds
+and removes any number of entries up to a set step each cycle. Entry e takes
+the marked position whose rank is the entry's offset from the tail. Offsets at
+or past the first window's count take the second window's position whose rank
+is the offset less that count. The write is a compare per entry and position
+followed by an AND-OR, so there is no serial chain across the halfwords. Each
+entry's write enable compares its offset with the first window's count and
+with both counts, and the window writes only gate the two results.
 
 .. list-table::
    :header-rows: 1
@@ -349,9 +360,10 @@ the unit testbench measures 4.0 instructions per cycle on straight-line
 32-bit code and on loops of 6 and 1 and of 2, 3 and 3 instruction blocks sent
 as pairs.
 
-The longest path is in P: the bypass select, the boundary prefix, the rank
-count, the space compare and the entry select. X's path is the head select,
-one sequence compare per slot and the group size.
+The longest path is in P: the head select, the boundary prefix, the rank
+count, the room compare, the take select and the pops into the fetch
+buffer's stores. X's path is the head select, one sequence compare per slot
+and the group size.
 
 Decoder
 -------
