@@ -355,7 +355,10 @@ path, why nops has no hit run of 32 cycles, and what raises the share. The
 kernel runs were repeated with ``--figures``, which attributes every legacy
 micro-op to the block it belongs to and records what ends each hit run, and
 ``dv/harness/targets.sh`` prints those lines when a log holds them. Trials
-of RTL changes ran on scratch copies of the tree and are not built.
+of RTL changes ran on scratch copies of the tree and are not built. The
+figures were measured on commit 0b6bff3, before the FTQ and aligner changes
+that followed it. With those changes ``make harness-runs`` gives the same
+figures to within 0.5 points (crc32 56.6% and 34%).
 
 A legacy block is sorted by how it reached the legacy path.
 
