@@ -249,8 +249,8 @@ figures" below). Rows whose fix is not built say so.
        ``min(3, WAYS)`` ways is now the larger cause. With the marks a
        window that needs four or five lines keeps three and refuses the
        rest at every build. A budget of six ways raised the share on every
-       kernel in a trial (crc32 56.1% to 85.1%), and was handed to the
-       micro-op cache's owner, not built.
+       kernel in a trial (crc32 56.1% to 85.1%), but the requirements allow
+       at most three ways per window, so it is not built.
      - ``make test`` case ``uoc_snoop_cached`` at seeds 1 to 12, then the
        share and data-read figures of every kernel
    * - C6
@@ -325,8 +325,9 @@ figures" below). Rows whose fix is not built say so.
        a loop rereads its lines without a bank access. It breaks the
        statement that reads meeting in one bank are serialized, which
        ``make test-uop-cache`` test ``bank_same_serialize`` checks, so the
-       specification would change first. A window budget of four ways lets
-       the table-building loop stream at 6.0, and six ways the
+       specification would change first. A window budget of four ways
+       (more than the three the requirements allow) lets the
+       table-building loop stream at 6.0, and six ways the
        ``crc32_bitwise`` loop as well, which lifts the figure to 5.51 or
        5.70 while the table loop stays at 5.1.
      - none yet
@@ -694,17 +695,16 @@ data reads and the micro-ops per cycle, from ``kernel-NAME``,
      - 51.1%, 36%, 5.81
      - 74.1%, 46%, 5.77
 
-The window budget gives the largest gain, and it stays within the
-specification. It changes the allocation rule in doc/microarchitecture.rst
-(``min(3, WAYS)`` ways per window) and the window check of the micro-op
-cache testbench. No variant raises every figure. Budget 4 lowers the
+The window budget gives the largest gain, but the requirements allow at
+most three ways per window, so budgets 4 and 6 only show what that limit
+costs. Neither can be built. No variant raises every figure. Budget 4 lowers the
 micro-ops per cycle of strings (5.91 to 5.72) and matmul (5.98 to 5.94), and
 budget 6 those of collatz (5.09 to 3.90), because loops that were on the
 legacy path become hit runs at a lower rate. On collatz it is the even
 path, whose two one-line entries read one bank each pass. Balancing the
 banks mends collatz (5.59) but costs saxpy (5.21) and matmul (4.38), which
 we did not trace. The first-line bank rule needs more work before the
-budget is raised.
+budget could be raised.
 
 The two changes together reach the share and data-read targets on every
 kernel when nothing is mispredicted. With ``--mispredict 0`` and the other
@@ -712,5 +712,5 @@ kernel flags, budget 6 with no duplicate builds gives a share of 94.1%
 (strings) to 98.6% (memcpy, compressed) and 95.0% to 98.4% fewer data
 reads. With the planted mispredictions the share is 74.1% to 88.6% and the
 reduction 45.6% to 56.5%, which the wrong paths bound as shown above. We
-handed the budget and the duplicate rule to the owners of the micro-op
-cache and the path controller with these figures. Neither is built.
+handed the duplicate rule to the owners of the micro-op cache and the path
+controller with these figures, and it is not built.
