@@ -92,6 +92,7 @@ module tk_uop_cache
   ic_ptr_t alloc_ptr;
   logic alloc_prev_valid;
   ic_ptr_t alloc_prev_ptr;
+  logic alloc_ready;
   logic alloc_duplicate;
   logic alloc_ok;
   uc_way_t [UC_MAX_LINES-1:0] alloc_way;
@@ -134,6 +135,7 @@ module tk_uop_cache
       .alloc_ptr_i       (alloc_ptr),
       .alloc_prev_valid_i(alloc_prev_valid),
       .alloc_prev_ptr_i  (alloc_prev_ptr),
+      .alloc_ready_o     (alloc_ready),
       .alloc_duplicate_o (alloc_duplicate),
       .alloc_ok_o        (alloc_ok),
       .alloc_way_o       (alloc_way),
@@ -208,6 +210,7 @@ module tk_uop_cache
       .alloc_ptr_o       (alloc_ptr),
       .alloc_prev_valid_o(alloc_prev_valid),
       .alloc_prev_ptr_o  (alloc_prev_ptr),
+      .alloc_ready_i     (alloc_ready),
       .alloc_duplicate_i (alloc_duplicate),
       .alloc_ok_i        (alloc_ok),
       .alloc_way_i       (alloc_way),

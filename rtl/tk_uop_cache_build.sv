@@ -62,6 +62,7 @@ module tk_uop_cache_build
     output ic_ptr_t                       alloc_ptr_o,
     output logic                          alloc_prev_valid_o,
     output ic_ptr_t                       alloc_prev_ptr_o,
+    input  logic                          alloc_ready_i,
     input  logic                          alloc_duplicate_i,
     input  logic                          alloc_ok_i,
     input  uc_way_t [   UC_MAX_LINES-1:0] alloc_way_i,
@@ -117,7 +118,7 @@ module tk_uop_cache_build
     BUILD_IDLE,
     BUILD_CAPTURE,  // collecting the block's micro-ops
     BUILD_PLAN,     // complete, the tags plan its ways
-    BUILD_WAIT,     // waiting for the write slot
+    BUILD_WAIT,     // waiting for the plan and the write slot
     BUILD_WRITE,    // one line per cycle
     BUILD_COMMIT    // tags become valid
   } build_state_e;
@@ -671,7 +672,25 @@ module tk_uop_cache_build
   end
 
   // WRITE SLOT AND ALLOCATION
-  assign slot_req_o = state_q == BUILD_WAIT;
+  // The tags plan in two registered stages on the key and line count held
+  // here. The key is held from the first capture cycle and the count from
+  // BUILD_PLAN, so the plan is ready one cycle after a BUILD_PLAN or
+  // BUILD_WAIT cycle that followed a cycle with the key held. A block taken
+  // whole in its start cycle therefore waits one extra cycle.
+  logic keyed_q;
+  logic planned_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keyed_q   <= 1'b0;
+      planned_q <= 1'b0;
+    end else begin
+      keyed_q <= state_q == BUILD_CAPTURE || state_q == BUILD_PLAN || state_q == BUILD_WAIT;
+      planned_q <= keyed_q && (state_q == BUILD_PLAN || state_q == BUILD_WAIT);
+    end
+  end
+
+  assign slot_req_o = state_q == BUILD_WAIT && planned_q && alloc_ready_i;
   assign alloc_key_o = key_q;
   assign alloc_carry_in_o = carry_in_q;
   assign alloc_lines_o = lines_q;
@@ -731,6 +750,7 @@ module tk_uop_cache_build
   `TK_ASSERT(CommitAfterWrites, commit_o |-> line_q == lines_q)
   `TK_ASSERT(CommitAfterWriteCycle, commit_o |-> $past(wr_valid_o && wr_ready_i))
   `TK_ASSERT(AllocOnlyWaiting, alloc_valid_o |-> state_q == BUILD_WAIT && slot_grant_i)
+  `TK_ASSERT(GrantOnlyRequested, slot_grant_i |-> slot_req_o)
   `TK_ASSERT(BuiltOrAborted, !(built_o && aborted_o))
   `TK_ASSERT(NoBuildWhileStopped, stop_q |-> !start)
   `TK_ASSERT_KNOWN(SlotReqKnown, slot_req_o)

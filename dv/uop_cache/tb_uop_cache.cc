@@ -2091,6 +2091,38 @@ void test_fencei(Context& context) {
   run_list(context, "fence_i", code, items);
 }
 
+// The lookup in the cycle right after each kind of invalidation must miss,
+// and other entries must still hit
+void test_invalidate_next_cycle(Context& context) {
+  Code code(context.seed + 20);
+  uint64_t w = kBase + 544;
+  for (unsigned i = 0; i < 3; ++i) code.force_uniform(w + i, 4);
+  Block a = make_block(w, 0, 15, false, false, false, 1);
+  Block b = make_block(w + 1, 0, 15, false, false, false, 2);
+  Block c = make_block(w + 2, 0, 15, false, false, false, 1);
+  std::vector<Item> items;
+  build(items, a);
+  build(items, b);
+  build(items, c);
+  items.push_back(probe_item(a.key(), Tri::kYes));
+  items.push_back(sfence_item(false, 1));
+  items.push_back(probe_item(a.key(), Tri::kNo));
+  items.push_back(probe_item(b.key(), Tri::kYes));
+  items.push_back(probe_item(c.key(), Tri::kNo));
+  items.push_back(evict_item(code.ic_ptr(w + 1)));
+  items.push_back(probe_item(b.key(), Tri::kNo));
+  items.push_back(flush_item(true));
+  build(items, a);
+  build(items, c);
+  items.push_back(probe_two(a.key(), c.key(), Tri::kYes, Tri::kYes));
+  items.push_back(marker(Item::kFencei));
+  items.push_back(probe_two(a.key(), c.key(), Tri::kNo, Tri::kNo));
+  items.push_back(flush_item(false));
+  build(items, a);
+  deliver(items, a);
+  run_list(context, "invalidate_next_cycle", code, items);
+}
+
 // LINE LIMITS
 void test_lines(Context& context) {
   Code code(context.seed + 14);
@@ -2562,6 +2594,7 @@ int run_main(int argc, char** argv) {
   test_invalidate_pointer(context);
   test_sfence(context);
   test_fencei(context);
+  test_invalidate_next_cycle(context);
   test_lines(context);
   test_filter(context);
   test_taken_key(context);

@@ -576,7 +576,10 @@ std::vector<std::string> Model::end(bool slot_req, bool built, bool aborted) {
   // Deadlines
   if (build_) {
     Build& build = *build_;
-    if (slot_req) build.requested = true;
+    if (slot_req) {
+      build.requested = true;
+      build.requested_at = now_;
+    }
     if (build.phase == Phase::kFinished && build.drop == Tri::kNo && !build.requested &&
         now_ > build.finished_at + 8) {
       errors_.push_back("finished build of " + build.entry.key.str() +
@@ -589,9 +592,11 @@ std::vector<std::string> Model::end(bool slot_req, bool built, bool aborted) {
       build_.reset();
       settle_after_ = now_ + 1;
     } else if (build.phase != Phase::kGranted && build.drop != Tri::kNo && !slot_req) {
-      // A dropped build may leave without asking for its slot
+      // A dropped build may leave without asking for its slot. A build also
+      // lowers its request for a few cycles while the tags replan, so the
+      // wait counts from its last request.
       bool capture_over = build.phase == Phase::kFinished || build.flushed;
-      uint64_t since = std::max(build.finished_at, build.decided_at);
+      uint64_t since = std::max({build.finished_at, build.decided_at, build.requested_at});
       unsigned wait = build.abort_event ? 10 : build.drop == Tri::kMaybe ? 8 : 3;
       if (capture_over && now_ >= since + wait) {
         if (build.abort_event)

@@ -217,6 +217,7 @@ class Model {
     uint64_t finished_at = 0;
     uint64_t granted_at = 0;
     uint64_t decided_at = 0;
+    uint64_t requested_at = 0;  // last cycle with slot_req_o
     bool requested = false;
     bool flushed = false;
     Entry entry;
