@@ -11,7 +11,8 @@ halfword held in the tag flops, the taken flag, data banks without parity). Rows
 built yet say so, and their tests are in the test plan for that unit. Rows C5
 to C9 come from breaking down, on the crc32, collatz, strings, sort and memcpy
 kernels, where the micro-ops that the legacy path delivers with the micro-op
-cache on come from. Rows whose fix is not built say so.
+cache on come from. Rows whose fix is not built say so. Rows C10 and C11
+come from pipelining the micro-op cache tags for the clock.
 
 .. list-table::
    :header-rows: 1
@@ -302,3 +303,27 @@ cache on come from. Rows whose fix is not built say so.
      - None within the specification, whose predictor port carries two
        blocks per cycle.
      - ``make test`` run ``upc-collatz``
+   * - C10
+     - The allocation plan missed the clock by 2.5 ns, so it was split into
+       two registered stages and the slot's tag write was registered too.
+       The plan then sees the set as it stood two cycles before the slot. An
+       invalidation in between can remove the duplicate the plan found, or
+       free a way while the plan evicts a live entry, and the write's victims
+       stay valid for a cycle after the slot.
+     - data corruption
+     - The plan is marked stale when an invalidation removes a way of its
+       set, and the build lowers its slot request until a fresh plan has
+       passed both stages. The victims are hidden from lookups in the cycle
+       before their valid bits clear.
+     - ``make test-uop-cache`` random runs, whose model expects a build to
+       complete whenever its set has room
+   * - C11
+     - A read that U1 sends after the plan's first stage can pin a way the
+       plan chose, and the build would then overwrite a line that the read
+       still has to fetch.
+     - data corruption
+     - The build lowers its slot request while a queued read pins a planned
+       way, and U1 sends no read in the granted cycle, so the queue holds
+       every read that can meet the plan.
+     - ``make test-uop-cache`` random runs (assertions ``AllocNotPinned``
+       and ``write_not_pinned_a``)

@@ -459,7 +459,10 @@ Micro-op cache
   its carry-out set. The taken flag is not stored.
 - Every invalidation takes one cycle and removes whole entries: an eviction
   notice by pointer, sfence.vma by ASID or all, fence.i by flash clear, and
-  the victim of an allocation.
+  the victims of an allocation. The victims are cleared in the cycle after
+  the write slot and are hidden from lookups in that cycle.
+- A read request marks its entry's ways *used* one cycle after it leaves
+  U1, and a refused build clears its set's marks.
 - A read request stays *pinned* until its last line has been read from its
   bank. An allocation never takes a pinned way.
 - U2 reads up to one line per bank per cycle, in block order, across the
@@ -497,14 +500,23 @@ micro-op's PC (a straddler lies in the previous window). Its carry-out is set
 when the block is not taken and its micro-ops stop at halfword 14, or it has
 none and ends at halfword 15.
 
-The build then asks for its write slot. In the granted cycle it compares its
-key with the set's valid tags and drops a duplicate, allocates its ways
-(invalid ways first, never a pinned way, at most ``min(3, WAYS)`` ways for
-entries of one window, counted by VA window) and invalidates the victims'
-whole entries. The ways are planned in the cycle before the request, on the
-set as that cycle's invalidations leave it. A build that finds no way it may
-take is dropped and counted as an abort. It writes its lines one per cycle and sets the tags valid in the cycle after the
-last write. An invalidation that hits the build's pointers or ASID in any of
+The tags plan the build's ways in two registered stages, which run every
+cycle on the key and line count that the build holds. The first stage reads
+the set's registered valid bits, looks for a valid entry with the build's
+key (a duplicate) and works out the window budget for every line count. The
+second chooses a way for every line: invalid ways first, never a pinned way,
+and at most ``min(3, WAYS)`` ways for entries of one window, counted by VA
+window. A victim's whole entry is taken. The build asks for its write slot
+once its key and line count have passed both stages, which for a block
+captured over several cycles is the first BUILD_WAIT cycle, and one cycle
+later for a block taken whole in its start cycle. The request is lowered
+while the plan is stale, that is while an invalidation since the first
+stage has removed a way of the set, or a read sent since then pins a
+planned way. In the granted cycle a duplicate is dropped, and so is a build
+that found no way it may take (counted as an abort). Otherwise the slot is
+registered, and in the next cycle the tags are written, the victims
+invalidated and the new ways marked pending. It writes its lines one per cycle and sets the tags
+valid in the cycle after the last write. An invalidation that hits the build's pointers or ASID in any of
 these cycles cancels it. The build aborts on any micro-op with an exception
 (the partial marker included),
 more lines than ``min(3, WAYS)``, a mark in the in-flight table, fence.i, a
