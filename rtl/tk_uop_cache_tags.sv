@@ -619,6 +619,7 @@ module tk_uop_cache_tags
   logic plan_found_q;
   logic plan_duplicate_q;
   logic plan_stale_q;
+  way_mask_t plan_used_q;  // marks the plan saw
   way_mask_t plan_victims_q;
   way_mask_t plan_chosen_q;
   way_mask_t [UC_MAX_LINES-1:0] plan_pick_q;
@@ -628,6 +629,7 @@ module tk_uop_cache_tags
       plan_found_q     <= 1'b0;
       plan_duplicate_q <= 1'b0;
       plan_stale_q     <= 1'b0;
+      plan_used_q      <= '0;
       plan_victims_q   <= '0;
       plan_chosen_q    <= '0;
       plan_pick_q      <= '0;
@@ -635,6 +637,7 @@ module tk_uop_cache_tags
       plan_found_q     <= ways_found;
       plan_duplicate_q <= row_duplicate_q;
       plan_stale_q     <= row_stale_q || set_changed;
+      plan_used_q      <= row_used_q;
       plan_victims_q   <= plan_victims;
       plan_chosen_q    <= plan_chosen;
       plan_pick_q      <= plan_pick;
@@ -645,10 +648,17 @@ module tk_uop_cache_tags
   // In the slot U1 takes no block, so the queue holds every read that may
   // still meet the chosen ways. An invalidation in the slot itself is not
   // seen by the plan, as it was not before the plan was pipelined.
+  // An entry that was hit since the plan's first stage is not evicted
+  // either, because the plan would have kept it. Such a hit is still queued
+  // or has marked the entry used by now.
   logic alloc_fire;
   logic refuse;
+  way_mask_t plan_taken;
+  way_mask_t kept;
 
-  assign alloc_ready_o = !plan_stale_q && (plan_chosen_q & pinned) == '0;
+  assign plan_taken = plan_chosen_q | plan_victims_q;
+  assign kept = pinned | (used_q[alloc_set] & ~plan_used_q);
+  assign alloc_ready_o = !plan_stale_q && (plan_taken & kept) == '0;
   assign alloc_duplicate_o = plan_duplicate_q;
   assign alloc_ok_o = plan_found_q && !plan_duplicate_q;
   assign alloc_fire = alloc_valid_i && alloc_ok_o;
@@ -886,6 +896,7 @@ module tk_uop_cache_tags
   `TK_COVER(CoverUsedRefusal, refuse && used_q[alloc_set] != '0)
   `TK_COVER(CoverCommitCancelled, commit_i && !commit_ok_o)
   `TK_COVER(CoverPlanPinnedLate, (plan_chosen_q & pinned) != '0 && plan_found_q)
+  `TK_COVER(CoverPlanUsedLate, (plan_taken & kept & ~pinned) != '0 && plan_found_q)
   `TK_COVER(CoverPlanStale, plan_stale_q && plan_found_q)
   `TK_COVER(CoverLookupHidden, lookup_valid_i[0] && (lookup_hidden[0] & valid_q[lookup_set[0]]) != '0)
 `endif
