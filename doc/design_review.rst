@@ -324,6 +324,9 @@ come from pipelining the micro-op cache tags for the clock.
      - data corruption
      - The build lowers its slot request while a queued read pins a planned
        way, and U1 sends no read in the granted cycle, so the queue holds
-       every read that can meet the plan.
+       every read that can meet the plan. It also lowers the request while
+       the plan evicts an entry hit since the first stage, which the plan
+       would have kept, because without this the share fell on fusion from
+       80.0% to 76.6%.
      - ``make test-uop-cache`` random runs (assertions ``AllocNotPinned``
        and ``write_not_pinned_a``)

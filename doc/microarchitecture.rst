@@ -512,7 +512,7 @@ captured over several cycles is the first BUILD_WAIT cycle, and one cycle
 later for a block taken whole in its start cycle. The request is lowered
 while the plan is stale, that is while an invalidation since the first
 stage has removed a way of the set, or a read sent since then pins a
-planned way. In the granted cycle a duplicate is dropped, and so is a build
+planned way or hits an entry that the plan evicts. In the granted cycle a duplicate is dropped, and so is a build
 that found no way it may take (counted as an abort). Otherwise the slot is
 registered, and in the next cycle the tags are written, the victims
 invalidated and the new ways marked pending. It writes its lines one per cycle and sets the tags
