@@ -21,6 +21,10 @@ using StartPair = std::pair<uint64_t, uint64_t>;
 
 constexpr unsigned kSeqCount = 64;
 constexpr uint64_t kMinPairs = 3;
+// A snoop or fence.i taken at most this many cycles after the cycle in which a
+// pair entered I1 meets the pair in I1 or I2.
+constexpr uint64_t kNearCycles = 2;
+constexpr unsigned kNearRounds = 2;
 
 // PAIR MONITOR PORT
 // The pair output is added by the two-block instruction cache. Until a build
@@ -379,6 +383,63 @@ void pair_page_cross(Bench& bench) {
   });
 }
 
+// REPLAY EVIDENCE
+// A block read in a mispredicted way is read again in another way of its
+// set, so its data row is read in two ways within a few cycles of the pair
+// entering I1. Only the watched block's data row of its own bank counts.
+struct ReplayWatch {
+  uint64_t cycle = ~uint64_t(0);  // I1 cycle of the watched pair
+  int bank = -1;
+  int row = -1;
+  std::set<int> ways;
+  bool seen = false;
+  uint64_t pairs = 0;
+  uint64_t replays = 0;
+};
+
+constexpr uint64_t kReplayCycles = 8;
+
+MonitorStep watch_replays(Bench& bench, std::shared_ptr<ReplayWatch> watch, const char* older, const char* younger,
+                          bool watch_older) {
+  return [&bench, watch, older, younger, watch_older](PairMonitor& monitor, const Symbols& symbols) {
+    uint64_t older_pc = at(bench, symbols, older);
+    uint64_t younger_pc = at(bench, symbols, younger);
+    monitor.on_pair = [&bench, watch, older_pc, younger_pc, watch_older](const Block& first, const Block& second) {
+      if (first.start_pc != older_pc || second.start_pc != younger_pc) return;
+      if (watch->cycle != ~uint64_t(0) && bench.now() <= watch->cycle + kReplayCycles) return;
+      const Block& block = watch_older ? first : second;
+      uint64_t pa = bench.pa_of(block.context, block.start_pc);
+      watch->cycle = bench.now();
+      watch->bank = int((pa >> 5) & 1);
+      watch->row = int((pa >> 6) & 255);
+      watch->ways.clear();
+      watch->seen = false;
+      watch->pairs++;
+    };
+    bench.upset_hook = [&bench, watch](const char* name, int row, int) {
+      if (watch->cycle == ~uint64_t(0) || bench.now() > watch->cycle + kReplayCycles) return -1;
+      std::string text = name;
+      if (!Bench::is_icache_data(text) || row != watch->row || bank_of(text) != watch->bank) return -1;
+      watch->ways.insert(way_of(text));
+      if (watch->ways.size() > 1 && !watch->seen) {
+        watch->seen = true;
+        watch->replays++;
+      }
+      return -1;
+    };
+  };
+}
+
+MonitorStep require_replays(Bench& bench, std::shared_ptr<ReplayWatch> watch, const char* which) {
+  return [&bench, watch, which](PairMonitor&, const Symbols&) {
+    std::printf("%s: %" PRIu64 " pairs watched, %" PRIu64 " with the %s block's data row read in two ways\n",
+                bench.options.test.c_str(), watch->pairs, watch->replays, which);
+    if (watch->replays < kMinPairs)
+      bench.fail("the " + std::string(which) + " block of a pair was read again in another way only " +
+                 std::to_string(watch->replays) + " times, so its way prediction was seldom wrong");
+  };
+}
+
 // The way predictor of the older block's set always points at another line,
 // so the older block replays while the younger one reads the right way.
 void pair_replay_older(Bench& bench) {
@@ -386,7 +447,9 @@ void pair_replay_older(Bench& bench) {
   setup.start = "old_a";
   setup.odds = {{"old_loop", 0.97}};
   setup.wants = {{"old_a", "old_b"}};
-  placement(bench, "pair_replay_older", setup);
+  auto watch = std::make_shared<ReplayWatch>();
+  placement(bench, "pair_replay_older", setup, require_replays(bench, watch, "older"),
+            watch_replays(bench, watch, "old_a", "old_b", true));
 }
 
 void pair_replay_younger(Bench& bench) {
@@ -394,7 +457,9 @@ void pair_replay_younger(Bench& bench) {
   setup.start = "young_a";
   setup.odds = {{"young_loop", 0.97}};
   setup.wants = {{"young_a", "young_b"}};
-  placement(bench, "pair_replay_younger", setup);
+  auto watch = std::make_shared<ReplayWatch>();
+  placement(bench, "pair_replay_younger", setup, require_replays(bench, watch, "younger"),
+            watch_replays(bench, watch, "young_a", "young_b", false));
 }
 
 void pair_straddle(Bench& bench) {
@@ -437,21 +502,23 @@ void pair_tight_loop(Bench& bench) {
   placement(bench, "pair_tight_loop", setup, after, before);
 }
 
-// Both lines of a pair are snooped out while rename holds the commit point
-// in the filler ahead of them, so that the next fetch of the pair misses
-// twice. The older block's miss must reach L2 first, and the pair must
-// enter I1 with both lines absent in at least one round.
+// Both lines of a pair are snooped out at a redirect point on the last
+// filler instruction, whose block shares the older block's line and is
+// delivered before the snoops. The predictor stops after that block, so
+// rename's redirect after the acks brings the pair in first, with both lines
+// absent and every credit free. The older block's miss must reach L2 first,
+// and the pair must enter I1 with both lines absent in at least one round.
 void pair_double_miss(Bench& bench) {
   const unsigned kRounds = 12;
-  const uint64_t kBackUp = 100;
+  const unsigned kEvery = 2;  // passes over the filler's end between redirect points
   legacy_only(bench);
   Symbols symbols = symbols_of(bench);
-  uint64_t fill = at(bench, symbols, "dm_fill");
   uint64_t older = at(bench, symbols, "dm_a");
   uint64_t younger = at(bench, symbols, "dm_b");
   bench.use_trace(tour_from(bench, symbols, "dm_fill", 60000, {{"dm_loop", 0.95}}));
   bench.options.mispredict = 0;
   bench.options.rename_stall = 0.2;
+  bench.stop_after_special = true;
   uint64_t older_line = bench.line_of(bench.trace.initial, older);
   uint64_t younger_line = bench.line_of(bench.trace.initial, younger);
 
@@ -459,7 +526,9 @@ void pair_double_miss(Bench& bench) {
   struct State {
     Step step = Step::kIdle;
     unsigned rounds = 0;
+    unsigned points = 0;
     uint64_t since = 0;
+    uint64_t redirects = 0;
     bool pair = false;
     std::vector<uint64_t> requests;
     unsigned both_pairs = 0;
@@ -469,25 +538,36 @@ void pair_double_miss(Bench& bench) {
   PairMonitor monitor(bench);
   monitor.attach();
 
-  monitor.on_uop = [&bench, state, fill, older_line, younger_line, kRounds](const ModelUop& uop, const Block&,
-                                                                           bool correct) {
+  // REDIRECT POINTS
+  // A round starts only when the last one is over. The predictor is held
+  // from the point until rename's redirect, because the snoop's resync
+  // would otherwise send it down a wrong path through both lines.
+  Special point;
+  point.name = "double-miss point";
+  point.action = [state, kRounds](Bench& b) {
     State& s = *state;
-    // The resync restarts at the window of the trigger, and U1 sends the
-    // legacy blocks two at a time, so the trigger moves between the second
-    // and the third window to give both phases of the pairs ahead.
-    uint64_t trigger = fill + 32 * (1 + s.rounds % 2);
-    if (!correct || uop.pc != trigger || s.step != Step::kIdle || s.rounds >= kRounds || bench.snoop_busy() ||
-        bench.now() < s.since + 300)
-      return;
+    if (s.step != Step::kIdle || s.rounds >= kRounds || b.snoop_busy()) return;
     s.step = Step::kStart;
-    bench.rename_hold = true;
+    s.redirects = b.redirects();
+    b.predictor_hold = true;
+    b.push_step([state] { return state->step == Step::kArmed; });
   };
+  unsigned passes = 0;
+  for (size_t i = 0; i + 1 < bench.trace.size(); i++) {
+    if (bench.trace.pc[i + 1] != older || bench.trace.pc[i] + bench.trace.length[i] != older) continue;
+    if (passes++ % kEvery == 0) {
+      bench.trace.special[i] = point;
+      state->points++;
+    }
+  }
 
   // The first snoop goes out from the next cycle's inputs, because a snoop
   // sent from a micro-op callback would count as taken before the design
   // saw it.
   bench.on_cycle = [&bench, state, older_line, younger_line] {
     State& s = *state;
+    if (bench.predictor_hold && s.step == Step::kArmed && bench.redirects() > s.redirects)
+      bench.predictor_hold = false;
     if (s.step != Step::kStart || bench.snoop_busy()) return;
     s.step = Step::kSnoop;
     bench.note("snoop both lines of the pair");
@@ -508,13 +588,9 @@ void pair_double_miss(Bench& bench) {
       s.pair = true;
   };
 
-  // Rename stays held for a while after the acks, so that the refetch
-  // backs up and the FTQ holds both blocks, with the pair flag, when they
-  // reach U1.
-  monitor.after_sample = [&bench, state, older_line, younger_line, kRounds, kBackUp] {
+  monitor.after_sample = [&bench, state, older_line, younger_line, kRounds] {
     State& s = *state;
     if (s.step != Step::kArmed) return;
-    if (bench.rename_hold && bench.now() >= s.since + kBackUp) bench.rename_hold = false;
     Vtk_frontend& d = bench.dut();
     uint64_t line = d.l2_req_line_o;
     if (d.l2_req_valid_o && d.l2_req_ready_i && (line == older_line || line == younger_line))
@@ -527,18 +603,17 @@ void pair_double_miss(Bench& bench) {
                  " went to L2 before the older block's line " + hex(older_line));
     if (complete) s.ordered++;
     if (complete && s.pair) s.both_pairs++;
-    bench.rename_hold = false;
+    bench.predictor_hold = false;
     s.rounds++;
     s.step = Step::kIdle;
-    s.since = bench.now();
     if (s.rounds == kRounds) bench.end_trace(4000);
   };
 
   bench.execute("pair_double_miss");
   monitor.print("pair_double_miss");
-  std::printf("pair_double_miss: %u rounds, %u with both lines refetched, %u with the pair in I1 before either "
-              "request\n",
-              state->rounds, state->ordered, state->both_pairs);
+  std::printf("pair_double_miss: %u redirect points, %u rounds, %u with both lines refetched, %u with the pair in "
+              "I1 before either request\n",
+              state->points, state->rounds, state->ordered, state->both_pairs);
   monitor.require_port();
   if (state->rounds < kRounds) bench.fail("only " + std::to_string(state->rounds) + " rounds");
   if (state->ordered < kRounds / 2)
@@ -659,8 +734,11 @@ void pair_snoop(Bench& bench) {
     uint64_t due = ~uint64_t(0);
     uint64_t line = 0;
     uint64_t accepted = 0;
+    uint64_t pair_cycle = 0;
     unsigned rounds = 0;
     unsigned younger_rounds = 0;
+    unsigned near[2] = {0, 0};  // snoops taken within two cycles of the pair's I1 cycle, older and younger line
+    std::map<uint64_t, unsigned> delays;
   };
   auto state = std::make_shared<State>();
   PairMonitor monitor(bench);
@@ -671,6 +749,7 @@ void pair_snoop(Bench& bench) {
     if (s.busy || bench.now() < s.since + 300 || bench.snoop_busy() || bench.trapped() || bench.finished()) return;
     if (older.line == younger.line || !older.correct || !younger.correct) return;
     s.busy = true;
+    s.pair_cycle = bench.now();
     bool young = s.rounds % 2;
     s.line = young ? younger.line : older.line;
     s.due = bench.now() + bench.random.range(0, 2);
@@ -686,7 +765,11 @@ void pair_snoop(Bench& bench) {
     bench.send_snoop(
         line,
         [&bench, state, line] {
-          state->accepted = bench.now();
+          State& t = *state;
+          t.accepted = bench.now();
+          uint64_t delay = t.accepted - t.pair_cycle;
+          t.delays[delay]++;
+          if (delay <= kNearCycles) t.near[t.rounds % 2]++;
           mutate_line(bench, line, bench.trace.initial);
         },
         [&bench, state, kRounds] {
@@ -704,9 +787,17 @@ void pair_snoop(Bench& bench) {
 
   bench.execute("pair_snoop");
   monitor.print("pair_snoop");
-  std::printf("pair_snoop: %u snoops, %u of the younger block's line\n", state->rounds, state->younger_rounds);
+  std::printf("pair_snoop: %u snoops, %u of the younger block's line, %u of the older and %u of the younger line "
+              "taken within %u cycles of the pair's I1 cycle, delays",
+              state->rounds, state->younger_rounds, state->near[0], state->near[1], unsigned(kNearCycles));
+  for (const auto& [delay, count] : state->delays) std::printf(" %" PRIu64 ":%u", delay, count);
+  std::printf("\n");
   monitor.require_port();
   if (state->rounds < kRounds) bench.fail("only " + std::to_string(state->rounds) + " snoops behind a pair");
+  for (unsigned young = 0; young < 2; young++)
+    if (state->near[young] < kNearRounds)
+      bench.fail("only " + std::to_string(state->near[young]) + " snoops of the " + (young ? "younger" : "older") +
+                 " line were taken while the pair was in I1 or I2");
 }
 
 // A fence.i requested in the cycle a pair enters I1 or up to two cycles
@@ -725,7 +816,11 @@ void pair_fence_i(Bench& bench) {
     bool busy = false;
     uint64_t since = 0;
     uint64_t due = ~uint64_t(0);
+    uint64_t pair_cycle = 0;
+    bool requested = false;
     unsigned rounds = 0;
+    unsigned near = 0;  // fence.i taken within two cycles of the pair's I1 cycle
+    std::map<uint64_t, unsigned> delays;
   };
   auto state = std::make_shared<State>();
   PairMonitor monitor(bench);
@@ -735,16 +830,25 @@ void pair_fence_i(Bench& bench) {
     State& s = *state;
     if (s.busy || bench.now() < s.since + 500 || bench.trapped() || bench.finished() || !bench.fence_idle()) return;
     s.busy = true;
+    s.pair_cycle = bench.now();
     s.due = bench.now() + bench.random.range(0, 2);
   };
 
+  // The fence.i shows as open from the cycle after the one it was taken in.
   bench.on_cycle = [&bench, state, lines, kRounds] {
     State& s = *state;
+    if (s.requested && !bench.fence_idle() && bench.fence_open()) {
+      s.requested = false;
+      uint64_t delay = bench.now() - 1 - s.pair_cycle;
+      s.delays[delay]++;
+      if (delay <= kNearCycles) s.near++;
+    }
     if (!s.busy || bench.now() < s.due) return;
     s.due = ~uint64_t(0);
     bench.rename_hold = true;
     for (uint64_t line : lines) mutate_line(bench, line, bench.trace.initial);
     bench.note("fence.i behind a pair");
+    s.requested = true;
     bench.request_fence_i([&bench, state, kRounds] {
       bench.redirect_now();
       bench.rename_hold = false;
@@ -758,8 +862,14 @@ void pair_fence_i(Bench& bench) {
 
   bench.execute("pair_fence_i");
   monitor.print("pair_fence_i");
+  std::printf("pair_fence_i: %u rounds, %u taken within %u cycles of the pair's I1 cycle, delays", state->rounds,
+              state->near, unsigned(kNearCycles));
+  for (const auto& [delay, count] : state->delays) std::printf(" %" PRIu64 ":%u", delay, count);
+  std::printf("\n");
   monitor.require_port();
   if (state->rounds < kRounds) bench.fail("only " + std::to_string(state->rounds) + " fence.i rounds");
+  if (state->near < kNearRounds)
+    bench.fail("only " + std::to_string(state->near) + " fence.i requests were taken while the pair was in I1 or I2");
 }
 
 // A redirect 1 to 12 cycles after a pair enters I1, so that it meets the
