@@ -64,11 +64,13 @@ KERNEL_UOC_FLAGS := --uoc on $(KERNEL_RANDOM)
 SNOOP_FLAGS := --snoop-rate 0.005 --parity-inject 1e-4
 
 # Every kernel runs with the micro-op cache off and on, with the same seed,
-# so that the instruction cache reads of the two runs can be compared.
+# so that the instruction cache reads of the two runs can be compared. The
+# runs with the cache on also break down where their legacy micro-ops come
+# from and what ends each hit run.
 $(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,kernel-$(loop),\
 	$(call kernel_inputs,$(loop)) $(KERNEL_FLAGS),$(call kernel_files,$(loop)))))
 $(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,kernel-$(loop)-uoc,\
-	$(call kernel_inputs,$(loop)) $(KERNEL_UOC_FLAGS),$(call kernel_files,$(loop)))))
+	$(call kernel_inputs,$(loop)) $(KERNEL_UOC_FLAGS) --figures,$(call kernel_files,$(loop)))))
 
 $(foreach loop,sort fusion,$(eval $(call harness_run,kernel-$(loop)-snoop,\
 	$(call kernel_inputs,$(loop)) $(KERNEL_FLAGS) $(SNOOP_FLAGS),$(call kernel_files,$(loop)))))
@@ -109,7 +111,7 @@ $(eval $(call harness_run,mix-patch-mispredict,$(SMC_FLAGS) --uoc on --mispredic
 $(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,ipc-$(loop),\
 	$(call kernel_inputs,$(loop)) --uoc off --legacy-ipc --mispredict 0 --seed $(SEED),$(call kernel_files,$(loop)))))
 $(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,upc-$(loop),\
-	$(call kernel_inputs,$(loop)) --uoc on --uoc-rate --mispredict 0 --seed $(SEED),$(call kernel_files,$(loop)))))
+	$(call kernel_inputs,$(loop)) --uoc on --uoc-rate --figures --mispredict 0 --seed $(SEED),$(call kernel_files,$(loop)))))
 
 # PARAMETER BUILDS
 # Each is a harness of its own and runs one kernel with the cache on. The

@@ -116,6 +116,7 @@ module tb_uop_cache
       .uoc_en_i          (uoc_en_i),
       .filter_en_i       (filter_en_i),
       .filter_interval_i (filter_interval_i),
+      .data_clk_en_i     (1'b0),  // only queued reads and build writes clock the banks
       .lookup_valid_i    (lookup_valid_i),
       .lookup_key_i      (lookup_key_i),
       .lookup_carry_i    (lookup_carry_i),
