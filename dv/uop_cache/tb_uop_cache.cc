@@ -1790,6 +1790,15 @@ void abort_case(Context& context, const std::string& name, Code& code, const Blo
   }));
   items.push_back(flush_item(true));
   items.push_back(snapshot(counts));
+  // Random code could end the clean block in a partial marker, which aborts
+  // the build, so its window must be forced to whole instructions
+  std::vector<unsigned> ends = code.ends(clean.window, clean.start, false);
+  if (std::find(ends.begin(), ends.end(), clean.end) == ends.end()) {
+    items.push_back(call_item([name](Bench& bench) {
+      bench.report("clean build after " + name + " does not end on an instruction");
+      return true;
+    }));
+  }
   build(items, clean);
   items.push_back(expect_counts(counts, 1, 0, 0, "clean build after " + name));
   deliver(items, clean);
@@ -1870,6 +1879,7 @@ void test_aborts(Context& context) {
     Code local(context.seed + 9);
     local.force(wp - 1, 15, {2});
     local.force_uniform(wp, 1);
+    local.force_uniform(wp + 4, 1);
     Block a = make_block(wp - 1, 15, 15, false);
     a.legacy_only = true;
     Block b = make_block(wp, 0, 3, true, true, true);

@@ -437,9 +437,12 @@ void Model::apply_causes() {
       const Row& before = rows_[before_seq % kRows];
       bool no_carry = !build_->uops.empty() &&
                       (build_->uops.front().pc >> 5) == build_->row.block.key.window;
-      bool named = before.window_seen &&
-                   (before.report.ptr.hit_by(notice.set, notice.ways) ||
-                    (before.report.prev_valid && before.report.prev.hit_by(notice.set, notice.ways)));
+      // A row behind a cached block is also named by the line its handed-over
+      // halfword was built from
+      bool named = (before.window_seen &&
+                    (before.report.ptr.hit_by(notice.set, notice.ways) ||
+                     (before.report.prev_valid && before.report.prev.hit_by(notice.set, notice.ways)))) ||
+                   (before.block.carry_ptr_valid && before.block.carry_ptr.hit_by(notice.set, notice.ways));
       if (!no_carry && before.valid && before.block.seq == before_seq && named)
         drop_build(Tri::kMaybe, "previous block's line", false);
     }
@@ -488,7 +491,14 @@ void Model::apply_grant() {
     for (const auto& [seq, read] : reads_)
       if (read.removed && set_of(read.key.window) == set && pinned_keys.insert(read.key).second)
         pinned += read.lines;
-    if (occupied(set) + pinned + lines > ways_ || window_lines + lines > line_limit()) {
+    // The plan is made before the slot, so the ways that an invalidation in
+    // the slot cycle frees still count as taken
+    unsigned freed = 0;
+    for (const auto& [other, entry] : dying_) {
+      if (set_of(other.window) == set && !pinned_keys.count(other)) freed += entry.lines;
+      if (other.window == key.window) window_lines += entry.lines;
+    }
+    if (occupied(set) + pinned + freed + lines > ways_ || window_lines + lines > line_limit()) {
       // Victims are free to choose, and a set whose ways are pinned by reads
       // may leave the build no way at all
       make_unsure(set);
