@@ -14,6 +14,17 @@ UOP_CACHE_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial uni
 	-Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR --top-module tb_uop_cache \
 	+incdir+rtl -y rtl -y dv/models
 
+# Pinned runs, as SIZE/SEED/TEST: one test at a seed at which it failed in a
+# campaign of seeds 1 to 20, run with every test-uop-cache whatever SEED is
+UOP_CACHE_PINNED := \
+	32x8/1/abort_previous_line_notice \
+	8x4/1/abort_previous_line_notice \
+	64x8/1/abort_previous_line_notice \
+	4x2/1/abort_previous_line_notice \
+	8x4/2/random_smooth \
+	8x4/8/random_backpressure \
+	4x2/12/random_filter
+
 uop_cache_sets = $(word 1,$(subst x, ,$(1)))
 uop_cache_ways = $(word 2,$(subst x, ,$(1)))
 
@@ -22,7 +33,8 @@ uop_cache_ways = $(word 2,$(subst x, ,$(1)))
 # Every size is built and run even after a failure, so that each one
 # reports, and the sizes build and run in parallel. A size whose build
 # fails leaves no status and fails.
-UOP_CACHE_RUNS = $(foreach size,$(UOP_CACHE_SIZES),$(UOP_CACHE_BUILD)/$(size)/run.status)
+UOP_CACHE_RUNS = $(foreach size,$(UOP_CACHE_SIZES),$(UOP_CACHE_BUILD)/$(size)/run.status \
+	$(UOP_CACHE_BUILD)/$(size)/pinned.status)
 
 test-uop-cache:
 	@rm -f $(UOP_CACHE_RUNS)
@@ -36,6 +48,9 @@ test-uop-cache:
 		cat $$folder/run.log; \
 		code=$$(cat $$folder/run.status); \
 		[ "$$code" = 0 ] || { echo "FAIL test-uop-cache $$size: exit $$code"; status=1; }; \
+		cat $$folder/pinned.log; \
+		code=$$(cat $$folder/pinned.status); \
+		[ "$$code" = 0 ] || { echo "FAIL test-uop-cache $$size pinned runs: exit $$code"; status=1; }; \
 	done; exit $$status
 
 # A testbench reached only through its run would otherwise be deleted as an
@@ -44,6 +59,15 @@ test-uop-cache:
 
 $(UOP_CACHE_BUILD)/%/run.status: $(UOP_CACHE_BUILD)/%/Vtb_uop_cache
 	@code=0; timeout $(UOP_CACHE_TIMEOUT) $< --seed $(SEED) > $(@D)/run.log 2>&1 || code=$$?; echo $$code > $@
+
+# A pinned test that the binary does not know runs no test and fails.
+$(UOP_CACHE_BUILD)/%/pinned.status: $(UOP_CACHE_BUILD)/%/Vtb_uop_cache
+	@code=0; : > $(@D)/pinned.log; \
+	for run in $(patsubst $*/%,%,$(filter $*/%,$(UOP_CACHE_PINNED))); do \
+		seed=$${run%%/*}; test=$${run#*/}; \
+		echo "pinned $* seed $$seed $$test" >> $(@D)/pinned.log; \
+		timeout $(UOP_CACHE_TIMEOUT) $< --seed $$seed --only $$test >> $(@D)/pinned.log 2>&1 || code=$$?; \
+	done; echo $$code > $@
 
 $(UOP_CACHE_BUILD)/%/Vtb_uop_cache: $(UOP_CACHE_TOP) $(UOP_CACHE_CXX) dv/uop_cache/uc_model.h dv/common/testbench.h dv/uop_cache/uop_cache.mk \
 		rtl/tk_pkg.sv rtl/tk_ram_1p.sv $(wildcard rtl/tk_uop_cache*.sv rtl/*.svh) \
