@@ -517,7 +517,11 @@ eviction notice marks every row whose pointers it names, and sfence.vma
 every row of its ASID. Because a window leaves the instruction cache one
 cycle after its I2, the window is also compared with the notice of the cycle
 before. A carry-in block inherits the mark of the block before it, whose
-line supplied the straddler's first halfword.
+line supplied the straddler's first halfword. The mark belongs to the whole
+row, so a notice that names only the earlier block's own previous line
+(for a block behind a cached block, the line its handed-over halfword came
+from) drops the carry-in build as well. This costs a build and never keeps
+a stale one.
 
 A block is a build candidate when ``UOC_EN`` is set, its reuse filter bit was
 set when U1 sent it (or ``FILTER_EN`` is clear), it is not legacy-only, it has
@@ -545,7 +549,9 @@ captured over several cycles is the first BUILD_WAIT cycle, and one cycle
 later for a block taken whole in its start cycle. The request is lowered
 while the plan is stale, that is while an invalidation since the first
 stage has removed a way of the set, or a read sent since then pins a
-planned way or hits an entry that the plan evicts. In the granted cycle a duplicate is dropped, and so is a build
+planned way or hits an entry that the plan evicts. An invalidation in the
+granted cycle itself is not seen by the plan, so the build can evict an
+entry although that invalidation frees a way. In the granted cycle a duplicate is dropped, and so is a build
 that found no way it may take (counted as an abort). Otherwise the slot is
 registered, and in the next cycle the tags are written, the victims
 invalidated and the new ways marked pending. It writes its lines one per cycle and sets the tags

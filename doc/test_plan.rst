@@ -236,6 +236,30 @@ Directed tests
      - a random start state, compared with a second instance started from
        another random state
 
+Micro-op cache unit testbench
+-----------------------------
+
+``make test-uop-cache`` drives ``tk_uop_cache`` alone at four sizes (32x8,
+the shipped size, 8x4, 64x8 and 4x2) against its own model
+(dv/uop_cache). Its 44 tests run at ``SEED``. The random tests are
+checked by the model in every cycle, and a lookup that hits with no valid
+entry in the model is a stale delivery and fails the run.
+
+Where the model leaves a choice to the unit it widens its expectation
+rather than guess. We use this in two places:
+
+- The tags plan a build's ways before its slot, so the ways that an
+  invalidation frees in the slot cycle count as taken, and the build may
+  evict an entry then.
+- A carry-in build inherits the mark of the block before it. A block
+  behind a cached block is also marked by the line its handed-over
+  halfword came from, so the build after it may be dropped by a notice on
+  that line.
+
+Each test that failed in a campaign of seeds 1 to 20 at the four sizes is
+also run at that seed with every ``test-uop-cache`` (``UOP_CACHE_PINNED``
+in dv/uop_cache/uop_cache.mk).
+
 Directed tests of the micro-op cache
 ------------------------------------
 
