@@ -632,8 +632,8 @@ micro-op cache and the path controller:
    * - a fill outstanding when the idle timer reaches SLEEP_AFTER
      - ``power_fill_sleep``
    * - the tag written before its data, a victim read by a lookup in
-     flight
-     - no directed test; only the random runs
+       flight
+     - no directed test, only the random runs of ``test-uop-cache``
 
 Cases not covered yet
 ---------------------
