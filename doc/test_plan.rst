@@ -256,9 +256,13 @@ rather than guess. We use this in two places:
   halfword came from, so the build after it may be dropped by a notice on
   that line.
 
-Each test that failed in a campaign of seeds 1 to 20 at the four sizes is
-also run at that seed with every ``test-uop-cache`` (``UOP_CACHE_PINNED``
-in dv/uop_cache/uop_cache.mk).
+Each test that failed in a seed campaign is also run at that seed with
+every ``test-uop-cache`` (``UOP_CACHE_PINNED`` in
+dv/uop_cache/uop_cache.mk).
+
+A random test draws sfence.vma and faults whenever no redirect is pending.
+The redirect that follows a fence.i, a breakpoint write, an sfence.vma or
+a fault is sent even when the test's list of items has run out.
 
 Directed tests of the micro-op cache
 ------------------------------------

@@ -2410,12 +2410,23 @@ void random_test(Context& context, const RandomConfig& config, unsigned index) {
   bool stalled = false;  // the FTQ issues nothing after a fault until the redirect
   auto source = [&, state](Item& item) {
     auto& [loop, position, repeats, left, redirect_in] = *state;
+    // The redirect that follows a fence.i, breakpoint write, sfence.vma or
+    // fault is still sent when the list runs out. Without it the blocks in
+    // flight would be built, which the front end never lets happen.
+    if (left == 0 && redirect_in > 0) {
+      redirect_in = -1;
+      item = flush_item(true);
+      item.immediate = true;
+      return true;
+    }
     if (left == 0) return false;
     --left;
     unsigned roll = unsigned(random() % 1000);
     item = Item{};
     item.immediate = true;
     if (redirect_in > 0 && --redirect_in == 0) {
+      // None pending again, so that later sfence.vma and faults are drawn
+      redirect_in = -1;
       item = flush_item(true);
       item.immediate = true;
       position = 0;

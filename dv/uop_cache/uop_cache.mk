@@ -15,7 +15,7 @@ UOP_CACHE_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial uni
 	+incdir+rtl -y rtl -y dv/models
 
 # Pinned runs, as SIZE/SEED/TEST: one test at a seed at which it failed in a
-# campaign of seeds 1 to 20, run with every test-uop-cache whatever SEED is
+# seed campaign, run with every test-uop-cache whatever SEED is
 UOP_CACHE_PINNED := \
 	32x8/1/abort_previous_line_notice \
 	8x4/1/abort_previous_line_notice \
@@ -23,7 +23,9 @@ UOP_CACHE_PINNED := \
 	4x2/1/abort_previous_line_notice \
 	8x4/2/random_smooth \
 	8x4/8/random_backpressure \
-	4x2/12/random_filter
+	4x2/12/random_filter \
+	32x8/80/random_invalidate \
+	32x8/81/random_filter
 
 uop_cache_sets = $(word 1,$(subst x, ,$(1)))
 uop_cache_ways = $(word 2,$(subst x, ,$(1)))
