@@ -15,7 +15,6 @@
 #include "../common/testbench.h"
 #include "tk_model.h"
 #include "verilated.h"
-#include "verilated_types.h"
 
 namespace {
 
