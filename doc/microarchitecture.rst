@@ -519,6 +519,13 @@ cycle after its I2, the window is also compared with the notice of the cycle
 before. A carry-in block inherits the mark of the block before it, whose
 line supplied the straddler's first halfword.
 
+U1's path decision settles late in its cycle, so the build registers each
+legacy block and writes its row one cycle later. The row's mark then takes
+the invalidations of both cycles. In the write cycle the row still holds the
+older block of that FTQ index, so a window, a capture start or a carry-in
+check that names it treats it as already replaced. A window cannot arrive
+that early, because it passes the legacy issue queue and I1 and I2 first.
+
 A block is a build candidate when ``UOC_EN`` is set, its reuse filter bit was
 set when U1 sent it (or ``FILTER_EN`` is clear), it is not legacy-only, it has
 no fault and builds are not stopped by sfence.vma. The build buffer captures
@@ -529,7 +536,11 @@ only on the first candidate that begins in the group (by slot, then the first
 block with no micro-op) and takes only micro-ops of that block's sequence
 number, so the other blocks of the group are not built and no line mixes two
 blocks. Its carry-in is taken from the first
-micro-op's PC (a straddler lies in the previous window). Its carry-out is set
+micro-op's PC (a straddler lies in the previous window). The carry-in and the
+mark are worked out for every decoder slot in parallel and the start only
+selects one, because the result decides the next build state in the same
+cycle. The tags' commit and cancel come from the invalidation terms alone and
+never depend on the decoder's group. Its carry-out is set
 when the block is not taken and its micro-ops stop at halfword 14, or it has
 none and ends at halfword 15.
 

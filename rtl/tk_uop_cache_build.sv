@@ -160,6 +160,73 @@ module tk_uop_cache_build
     end
   end
 
+  // LEGACY BLOCK REGISTER
+  // U1's path decision arrives late in the cycle, so a block is registered
+  // here and written to its row one cycle later. Invalidations of both
+  // cycles are applied to the row as it is written.
+  typedef struct packed {
+    seq_t seq;
+    uc_key_t key;
+    logic after_uoc;
+    logic prev_valid;
+    ic_ptr_t prev_ptr;
+    logic eligible;  // not legacy-only and no fault
+    logic filter_hit;
+    logic stale;
+  } legacy_row_t;
+
+  logic [1:0] legacy_valid_q;
+  legacy_row_t [1:0] legacy_q;
+  logic legacy_allow_q;  // micro-op cache on, no stop and no sfence.vma
+  logic filter_en_q;
+  logic fencei_q;
+  logic bkpt_write_q;
+  logic sfence_valid_q;
+  logic sfence_all_q;
+  asid_t sfence_asid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      legacy_valid_q <= '0;
+      legacy_allow_q <= 1'b0;
+      filter_en_q    <= 1'b0;
+      fencei_q       <= 1'b0;
+      bkpt_write_q   <= 1'b0;
+      sfence_valid_q <= 1'b0;
+      sfence_all_q   <= 1'b0;
+      sfence_asid_q  <= '0;
+    end else begin
+      legacy_valid_q <= legacy_valid_i & {2{!flush_i}};
+      legacy_allow_q <= uoc_en_i && !stop_q && !sfence_valid_i;
+      filter_en_q    <= filter_en_i;
+      fencei_q       <= fencei_i;
+      bkpt_write_q   <= bkpt_write_i;
+      sfence_valid_q <= sfence_valid_i;
+      sfence_all_q   <= sfence_all_i;
+      sfence_asid_q  <= sfence_asid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (legacy_valid_i[k]) begin
+        legacy_q[k].seq <= legacy_i[k].seq;
+        legacy_q[k].key.window <= legacy_i[k].va_window;
+        legacy_q[k].key.asid <= legacy_i[k].asid;
+        legacy_q[k].key.xlate <= legacy_i[k].xlate;
+        legacy_q[k].key.start_hw <= legacy_i[k].start_hw;
+        legacy_q[k].key.end_hw <= legacy_i[k].end_hw;
+        legacy_q[k].key.taken <= legacy_i[k].taken;
+        legacy_q[k].after_uoc <= legacy_i[k].after_uoc;
+        legacy_q[k].prev_valid <= legacy_i[k].after_uoc && legacy_i[k].uoc_carry;
+        legacy_q[k].prev_ptr <= legacy_i[k].uoc_carry_ptr;
+        legacy_q[k].eligible <= !legacy_i[k].legacy_only && legacy_i[k].fault == FAULT_NONE;
+        legacy_q[k].filter_hit <= filter_hit_i[k];
+        legacy_q[k].stale <= legacy_stale_i[k];
+      end
+    end
+  end
+
   // IN-FLIGHT TABLE
   row_t row_q[ROWS];
   seq_t row_seq_q[ROWS];
@@ -169,12 +236,14 @@ module tk_uop_cache_build
   logic [ROWS-1:0] row_mark_q;  // not to be built
   logic [ROWS-1:0] row_evict_hit;
   logic [ROWS-1:0] row_hit;  // invalidation meets the row this cycle
+  logic [ROWS-1:0] row_pending;  // written from the legacy register this cycle
   index_t [1:0] legacy_index;
   logic [1:0] legacy_write;
   logic [1:0] legacy_candidate;
-  ic_ptr_t [1:0] carry_ptr;
-  logic [1:0] legacy_carry_ptr_hit;
-  logic [1:0] legacy_carry_hit;
+  logic [1:0] legacy_prev_now;
+  logic [1:0] legacy_prev_before;
+  logic [1:0] legacy_hit_now;
+  logic [1:0] legacy_hit_before;
   logic [1:0] legacy_mark;
   index_t [FETCH_WIDTH-1:0] window_index;
   logic [FETCH_WIDTH-1:0] window_write;
@@ -200,26 +269,41 @@ module tk_uop_cache_build
 
   // Blocks from U1
   // A block that follows a cached block carries that entry's pointer when it
-  // took its dangling halfword, and is compared from this cycle on.
+  // took its dangling halfword, and is compared from the cycle it was sent.
   for (genvar k = 0; k < 2; k++) begin : g_legacy
-    assign legacy_index[k] = legacy_i[k].seq[INDEX_W-1:0];
-    assign carry_ptr[k] = legacy_i[k].uoc_carry_ptr;
-    assign legacy_write[k] = legacy_valid_i[k] && !flush_i;
-    assign legacy_candidate[k] = uoc_en_i && (filter_hit_i[k] || !filter_en_i) &&
-        !legacy_i[k].legacy_only && legacy_i[k].fault == FAULT_NONE && !stop_q && !sfence_valid_i;
-    assign legacy_carry_ptr_hit[k] = pointer_hit(carry_ptr[k], evict_set_i, evict_ways_i);
-    assign legacy_carry_hit[k] = evict_valid_i && legacy_i[k].after_uoc &&
-        legacy_i[k].uoc_carry && legacy_carry_ptr_hit[k];
-    assign legacy_mark[k] = fencei_i || bkpt_write_i || legacy_carry_hit[k] || legacy_stale_i[k] ||
-        (sfence_valid_i && (sfence_all_i || legacy_i[k].asid == sfence_asid_i));
+    assign legacy_index[k] = legacy_q[k].seq[INDEX_W-1:0];
+    assign legacy_write[k] = legacy_valid_q[k] && !flush_i;
+    assign legacy_candidate[k] = legacy_allow_q && legacy_q[k].eligible &&
+        (legacy_q[k].filter_hit || !filter_en_q);
+    assign legacy_prev_now[k] = pointer_hit(legacy_q[k].prev_ptr, evict_set_i, evict_ways_i);
+    assign legacy_prev_before[k] = pointer_hit(legacy_q[k].prev_ptr, evict_prev_set_q,
+                                               evict_prev_ways_q);
+    assign legacy_hit_now[k] = fencei_i || bkpt_write_i ||
+        (evict_valid_i && legacy_q[k].prev_valid && legacy_prev_now[k]) ||
+        (sfence_valid_i && (sfence_all_i || legacy_q[k].key.asid == sfence_asid_i));
+    assign legacy_hit_before[k] = fencei_q || bkpt_write_q ||
+        (evict_prev_valid_q && legacy_q[k].prev_valid && legacy_prev_before[k]) ||
+        (sfence_valid_q && (sfence_all_q || legacy_q[k].key.asid == sfence_asid_q));
+    assign legacy_mark[k] = legacy_q[k].stale || legacy_hit_now[k] || legacy_hit_before[k];
+  end
+
+  always_comb begin
+    row_pending = '0;
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (legacy_valid_q[k]) begin
+        row_pending[legacy_index[k]] = 1'b1;
+      end
+    end
   end
 
   // Windows from the instruction cache
-  // The two windows of a pair belong to two blocks, so they fill two rows.
+  // The two windows of a pair belong to two blocks, so they fill two rows. A
+  // row being written from the legacy register already belongs to a younger
+  // block, so a window for it is dropped.
   for (genvar k = 0; k < FETCH_WIDTH; k++) begin : g_window
     assign window_index[k] = window_i[k].fetch.seq[INDEX_W-1:0];
     assign window_write[k] = window_valid_i[k] && !flush_i && row_valid_q[window_index[k]] &&
-        row_seq_q[window_index[k]] == window_i[k].fetch.seq;
+        !row_pending[window_index[k]] && row_seq_q[window_index[k]] == window_i[k].fetch.seq;
     assign window_prev_valid[k] = row_q[window_index[k]].after_uoc ?
         row_q[window_index[k]].prev_valid : window_i[k].prev_valid;
     assign window_prev_ptr[k] = row_q[window_index[k]].after_uoc ?
@@ -240,17 +324,12 @@ module tk_uop_cache_build
   always_ff @(posedge clk_i) begin
     for (int unsigned k = 0; k < 2; k++) begin
       if (legacy_write[k]) begin
-        row_seq_q[legacy_index[k]] <= legacy_i[k].seq;
-        row_q[legacy_index[k]].key.window <= legacy_i[k].va_window;
-        row_q[legacy_index[k]].key.asid <= legacy_i[k].asid;
-        row_q[legacy_index[k]].key.xlate <= legacy_i[k].xlate;
-        row_q[legacy_index[k]].key.start_hw <= legacy_i[k].start_hw;
-        row_q[legacy_index[k]].key.end_hw <= legacy_i[k].end_hw;
-        row_q[legacy_index[k]].key.taken <= legacy_i[k].taken;
-        row_q[legacy_index[k]].after_uoc <= legacy_i[k].after_uoc;
+        row_seq_q[legacy_index[k]] <= legacy_q[k].seq;
+        row_q[legacy_index[k]].key <= legacy_q[k].key;
+        row_q[legacy_index[k]].after_uoc <= legacy_q[k].after_uoc;
         row_q[legacy_index[k]].ptr <= '0;
-        row_q[legacy_index[k]].prev_valid <= legacy_i[k].after_uoc && legacy_i[k].uoc_carry;
-        row_q[legacy_index[k]].prev_ptr <= legacy_i[k].uoc_carry_ptr;
+        row_q[legacy_index[k]].prev_valid <= legacy_q[k].prev_valid;
+        row_q[legacy_index[k]].prev_ptr <= legacy_q[k].prev_ptr;
         row_q[legacy_index[k]].last_halfword <= '0;
       end
     end
@@ -315,7 +394,7 @@ module tk_uop_cache_build
   logic open_done;
 
   // Rows whose block may start a build
-  assign row_ready = row_valid_q & row_seen_q & row_candidate_q & ~row_mark_q;
+  assign row_ready = row_valid_q & row_seen_q & row_candidate_q & ~row_mark_q & ~row_pending;
 
   always_comb begin
     for (int unsigned i = 0; i < DECODE_WIDTH; i++) begin
@@ -399,13 +478,12 @@ module tk_uop_cache_build
   logic start_allowed;
   logic start;
   logic start_empty;
-  slot_index_t start_slot;
+  logic [DECODE_WIDTH-1:0] start_pick;
+  logic [DONE_WIDTH-1:0] empty_pick;
   seq_t start_seq;
   index_t start_index;
-  index_t start_pred_index;
   row_t start_row;
   logic start_carry_in;
-  logic start_pred_marked;
   logic start_marked;
 
   assign start_allowed = state_q == BUILD_IDLE && uoc_en_i && !stop_q && !flush_i && !fencei_i &&
@@ -414,18 +492,22 @@ module tk_uop_cache_build
   always_comb begin
     start = 1'b0;
     start_empty = 1'b0;
-    start_slot = '0;
+    start_pick = '0;
+    empty_pick = '0;
     start_seq = build_done_seq_i[0];
     for (int unsigned i = DECODE_WIDTH; i > 0; i--) begin
       if (uop_eligible[i-1]) begin
         start = 1'b1;
-        start_slot = slot_index_t'(i - 1);
+        start_pick = '0;
+        start_pick[i-1] = 1'b1;
         start_seq = build_uop_i[i-1].seq;
       end
     end
     for (int unsigned j = DONE_WIDTH; j > 0; j--) begin
       if (!start && empty_eligible[j-1]) begin
         start_empty = 1'b1;
+        empty_pick = '0;
+        empty_pick[j-1] = 1'b1;
         start_seq = build_done_seq_i[j-1];
       end
     end
@@ -435,19 +517,41 @@ module tk_uop_cache_build
     start = start && start_allowed;
   end
 
+  assign start_index = start_seq[INDEX_W-1:0];
+  assign start_row = row_q[start_index];
+
+  // START MARKS
   // A straddler lies in the previous window, so carry-in shows in the first
   // micro-op's PC. Its first halfword came from the block before, whose mark
-  // is inherited unless that block was cached.
-  assign start_index = start_seq[INDEX_W-1:0];
-  assign start_pred_index = start_index - index_t'(1);
-  assign start_row = row_q[start_index];
-  assign start_carry_in = !start_empty &&
-      build_uop_i[start_slot].pc[VA_W-1:WINDOW_OFFSET_W] != start_row.key.window;
-  assign start_pred_marked = !row_valid_q[start_pred_index] ||
-      row_seq_q[start_pred_index] != start_seq - seq_t'(1) || row_mark_q[start_pred_index] ||
-      row_hit[start_pred_index];
-  assign start_marked = row_hit[start_index] ||
-      (start_carry_in && !start_row.after_uoc && start_pred_marked);
+  // is inherited unless that block was cached. The marks are found for every
+  // slot beside the pick, which only selects one, because the abort decides
+  // the next state.
+  row_t [DECODE_WIDTH-1:0] slot_row;
+  index_t [DECODE_WIDTH-1:0] slot_pred_index;
+  logic [DECODE_WIDTH-1:0] slot_carry_in;
+  logic [DECODE_WIDTH-1:0] slot_pred_marked;
+  logic [DECODE_WIDTH-1:0] slot_marked;
+  logic [DONE_WIDTH-1:0] empty_marked;
+
+  for (genvar i = 0; i < DECODE_WIDTH; i++) begin : g_slot_mark
+    assign slot_row[i] = row_q[uop_index[i]];
+    assign slot_pred_index[i] = uop_index[i] - index_t'(1);
+    assign slot_carry_in[i] =
+        build_uop_i[i].pc[VA_W-1:WINDOW_OFFSET_W] != slot_row[i].key.window;
+    assign slot_pred_marked[i] = !row_valid_q[slot_pred_index[i]] ||
+        row_seq_q[slot_pred_index[i]] != build_uop_i[i].seq - seq_t'(1) ||
+        row_mark_q[slot_pred_index[i]] || row_hit[slot_pred_index[i]] ||
+        row_pending[slot_pred_index[i]];
+    assign slot_marked[i] = row_hit[uop_index[i]] ||
+        (slot_carry_in[i] && !slot_row[i].after_uoc && slot_pred_marked[i]);
+  end
+
+  for (genvar j = 0; j < DONE_WIDTH; j++) begin : g_empty_mark
+    assign empty_marked[j] = row_hit[done_index[j]];
+  end
+
+  assign start_carry_in = |(start_pick & slot_carry_in);
+  assign start_marked = |(start_pick & slot_marked) || |(empty_pick & empty_marked);
 
   // MICRO-OP CAPTURE
   logic capturing;
@@ -523,12 +627,14 @@ module tk_uop_cache_build
   logic own_prev_hit;
   logic own_hit;
   logic hard_abort;
+  logic write_abort;
   logic abort;
 
   assign own_ptr_hit = pointer_hit(ptr_q, evict_set_i, evict_ways_i);
   assign own_prev_hit = pointer_hit(prev_ptr_q, evict_set_i, evict_ways_i);
   assign own_hit = evict_valid_i && (own_ptr_hit || (prev_valid_q && own_prev_hit));
   assign hard_abort = fencei_i || sfence_valid_i || bkpt_write_i;
+  assign write_abort = hard_abort || own_hit;
 
   always_comb begin
     case (state_q)
@@ -536,8 +642,8 @@ module tk_uop_cache_build
       BUILD_CAPTURE: abort = hard_abort || own_hit || flush_i || too_many || exception_seen;
       BUILD_PLAN: abort = hard_abort || own_hit || stop_q;
       BUILD_WAIT: abort = hard_abort || own_hit || stop_q;
-      BUILD_WRITE: abort = hard_abort || own_hit;
-      BUILD_COMMIT: abort = hard_abort || own_hit;
+      BUILD_WRITE: abort = write_abort;
+      BUILD_COMMIT: abort = write_abort;
       default: abort = 1'b1;
     endcase
   end
@@ -595,7 +701,7 @@ module tk_uop_cache_build
         end
       end
       BUILD_WRITE: begin
-        if (abort) begin
+        if (write_abort) begin
           state_d   = BUILD_IDLE;
           cancel_o  = 1'b1;
           aborted_o = 1'b1;
@@ -605,7 +711,7 @@ module tk_uop_cache_build
       end
       BUILD_COMMIT: begin
         state_d = BUILD_IDLE;
-        if (abort) begin
+        if (write_abort) begin
           cancel_o  = 1'b1;
           aborted_o = 1'b1;
         end else begin
@@ -739,8 +845,36 @@ module tk_uop_cache_build
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The start's mark from its own row, as the slot marks must give it
+  index_t start_pred_index;
+  logic start_pred_marked;
+  logic start_marked_row;
+
+  assign start_pred_index = start_index - index_t'(1);
+  assign start_pred_marked = !row_valid_q[start_pred_index] ||
+      row_seq_q[start_pred_index] != start_seq - seq_t'(1) || row_mark_q[start_pred_index] ||
+      row_hit[start_pred_index] || row_pending[start_pred_index];
+  assign start_marked_row = row_hit[start_index] ||
+      (start_carry_in && !start_row.after_uoc && start_pred_marked);
+
+  // A window leaves the cache at least two cycles after U1 sent its block.
+  logic [FETCH_WIDTH-1:0] window_early;
+
+  always_comb begin
+    window_early = '0;
+    for (int unsigned k = 0; k < FETCH_WIDTH; k++) begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        if (window_valid_i[k] && legacy_valid_q[j] && window_i[k].fetch.seq == legacy_q[j].seq) begin
+          window_early[k] = 1'b1;
+        end
+      end
+    end
+  end
+
   `TK_ASSERT(LegacySecondNeedsFirst, legacy_valid_i[1] |-> legacy_valid_i[0])
   `TK_ASSERT(StaleNeedsCarry, legacy_valid_i[0] && legacy_stale_i[0] |-> legacy_i[0].uoc_carry)
+  `TK_ASSERT(WindowAfterRow, window_early == '0)
+  `TK_ASSERT(StartMarkedAsRow, start |-> start_marked == start_marked_row)
   `TK_ASSERT(BuildValidContiguous, (build_valid_i & (build_valid_i + 1'b1)) == '0)
   `TK_ASSERT(BufferBound, count_q <= MAX_UOPS_COUNT)
   `TK_ASSERT(LinesBound, lines_q != '0 && int'(lines_q) <= int'(MAX_LINES))
