@@ -282,7 +282,21 @@ module tk_icache
     end
   end
 
-  assign ic_data_reads_o = data_we ? 2'd0 : 2'(|data_en[0]) + 2'(|data_en[1]);
+  // Read count
+  // Counted from the lanes and banks rather than from the way enables, so
+  // the predicted and redo ways stay off the counter's path.
+  logic [BANKS-1:0] bank_read;
+
+  always_comb begin
+    bank_read = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (i1_read[lane]) begin
+        bank_read[i1_bank[lane]] = 1'b1;
+      end
+    end
+  end
+
+  assign ic_data_reads_o = fill_grant ? 2'd0 : 2'(bank_read[0]) + 2'(bank_read[1]);
   assign miss_open_o = miss_busy;
   assign fill_write_o = fill_write;
 
