@@ -536,13 +536,16 @@ only on the first candidate that begins in the group (by slot, then the first
 block with no micro-op) and takes only micro-ops of that block's sequence
 number, so the other blocks of the group are not built and no line mixes two
 blocks. Its carry-in is taken from the first
-micro-op's PC (a straddler lies in the previous window). The carry-in and the
-mark are worked out for every decoder slot in parallel and the start only
-selects one, because the result decides the next build state in the same
-cycle. The tags' commit and cancel come from the invalidation terms alone and
-never depend on the decoder's group. Its carry-out is set
+micro-op's PC (a straddler lies in the previous window). Its carry-out is set
 when the block is not taken and its micro-ops stop at halfword 14, or it has
 none and ends at halfword 15.
+
+The start decides the next build state in its own cycle, so the carry-in and
+the mark are worked out for every decoder slot in parallel and the start only
+selects one. The buffer's writes in the start cycle do not wait for the count
+of the slots taken either. A block's micro-ops sit in adjacent slots, so each
+goes to its slot number less the start slot. The tags' commit and cancel come
+from the invalidation terms alone and never depend on the decoder's group.
 
 The tags plan the build's ways in two registered stages, which run every
 cycle on the key and line count that the build holds. The first stage reads

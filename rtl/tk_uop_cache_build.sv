@@ -477,9 +477,13 @@ module tk_uop_cache_build
   // with no micro-op, and every other block of the group goes unbuilt.
   logic start_allowed;
   logic start;
+  logic start_found;
+  logic empty_found;
   logic start_empty;
-  logic [DECODE_WIDTH-1:0] start_pick;
-  logic [DONE_WIDTH-1:0] empty_pick;
+  logic [DECODE_WIDTH-1:0] start_pick;  // first eligible block by slot
+  logic [DONE_WIDTH-1:0] empty_pick;  // first eligible block with no micro-op
+  seq_t start_uop_seq;
+  seq_t empty_seq;
   seq_t start_seq;
   index_t start_index;
   row_t start_row;
@@ -490,32 +494,31 @@ module tk_uop_cache_build
       !sfence_valid_i && !bkpt_write_i;
 
   always_comb begin
-    start = 1'b0;
-    start_empty = 1'b0;
     start_pick = '0;
-    empty_pick = '0;
-    start_seq = build_done_seq_i[0];
+    start_uop_seq = build_uop_i[0].seq;
     for (int unsigned i = DECODE_WIDTH; i > 0; i--) begin
       if (uop_eligible[i-1]) begin
-        start = 1'b1;
         start_pick = '0;
         start_pick[i-1] = 1'b1;
-        start_seq = build_uop_i[i-1].seq;
+        start_uop_seq = build_uop_i[i-1].seq;
       end
     end
+    empty_pick = '0;
+    empty_seq  = build_done_seq_i[0];
     for (int unsigned j = DONE_WIDTH; j > 0; j--) begin
-      if (!start && empty_eligible[j-1]) begin
-        start_empty = 1'b1;
+      if (empty_eligible[j-1]) begin
         empty_pick = '0;
         empty_pick[j-1] = 1'b1;
-        start_seq = build_done_seq_i[j-1];
+        empty_seq = build_done_seq_i[j-1];
       end
     end
-    if (start_empty) begin
-      start = 1'b1;
-    end
-    start = start && start_allowed;
   end
+
+  assign start_found = |start_pick;
+  assign empty_found = |empty_pick;
+  assign start_empty = empty_found && !start_found;
+  assign start = (start_found || start_empty) && start_allowed;
+  assign start_seq = start_empty ? empty_seq : start_uop_seq;
 
   assign start_index = start_seq[INDEX_W-1:0];
   assign start_row = row_q[start_index];
@@ -550,8 +553,8 @@ module tk_uop_cache_build
     assign empty_marked[j] = row_hit[done_index[j]];
   end
 
-  assign start_carry_in = |(start_pick & slot_carry_in);
-  assign start_marked = |(start_pick & slot_marked) || |(empty_pick & empty_marked);
+  assign start_carry_in = !start_empty && |(start_pick & slot_carry_in);
+  assign start_marked = start_empty ? |(empty_pick & empty_marked) : |(start_pick & slot_marked);
 
   // MICRO-OP CAPTURE
   logic capturing;
@@ -766,11 +769,49 @@ module tk_uop_cache_build
     end
   end
 
-  // Micro-ops are stored in block order from the buffer's count
+  // BUFFER WRITES
+  // Micro-ops are stored in block order. A block's micro-ops sit in adjacent
+  // slots, so in the start cycle slot i goes to position i less the start
+  // slot, and the write does not wait for the count of the slots taken.
+  logic [DECODE_WIDTH-1:0] capture_take;
+  count_t [DECODE_WIDTH-1:0] capture_position;
+  logic [DECODE_WIDTH-1:0][DECODE_WIDTH-1:0] same_block;  // slot i holds slot s's block
+  logic [MAX_UOPS-1:0][DECODE_WIDTH-1:0] buffer_write;
+
+  always_comb begin
+    count_t taken_count;
+    taken_count = count_q;
+    for (int unsigned i = 0; i < DECODE_WIDTH; i++) begin
+      capture_take[i] = state_q == BUILD_CAPTURE && build_valid_i[i] &&
+          build_uop_i[i].seq == seq_q;
+      capture_position[i] = taken_count;
+      if (capture_take[i]) begin
+        taken_count = taken_count + count_t'(1);
+      end
+    end
+
+    for (int unsigned s = 0; s < DECODE_WIDTH; s++) begin
+      for (int unsigned i = 0; i < DECODE_WIDTH; i++) begin
+        same_block[s][i] = i >= s && build_valid_i[i] &&
+            build_uop_i[i].seq == build_uop_i[s].seq;
+      end
+    end
+
+    for (int unsigned p = 0; p < MAX_UOPS; p++) begin
+      for (int unsigned i = 0; i < DECODE_WIDTH; i++) begin
+        buffer_write[p][i] = capture_take[i] && capture_position[i] == count_t'(p);
+        if (p <= i) begin
+          buffer_write[p][i] = buffer_write[p][i] ||
+              (start && !start_empty && start_pick[i-p] && same_block[i-p][i]);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < MAX_UOPS; p++) begin
       for (int unsigned i = 0; i < DECODE_WIDTH; i++) begin
-        if (take[i] && position[i] == count_t'(p)) begin
+        if (buffer_write[p][i]) begin
           uop_q[p] <= build_uop_i[i];
         end
       end
@@ -857,6 +898,17 @@ module tk_uop_cache_build
   assign start_marked_row = row_hit[start_index] ||
       (start_carry_in && !start_row.after_uoc && start_pred_marked);
 
+  // The buffer writes from the count of the slots taken
+  logic [MAX_UOPS-1:0][DECODE_WIDTH-1:0] take_write;
+
+  always_comb begin
+    for (int unsigned p = 0; p < MAX_UOPS; p++) begin
+      for (int unsigned i = 0; i < DECODE_WIDTH; i++) begin
+        take_write[p][i] = take[i] && position[i] == count_t'(p);
+      end
+    end
+  end
+
   // A window leaves the cache at least two cycles after U1 sent its block.
   logic [FETCH_WIDTH-1:0] window_early;
 
@@ -875,6 +927,7 @@ module tk_uop_cache_build
   `TK_ASSERT(StaleNeedsCarry, legacy_valid_i[0] && legacy_stale_i[0] |-> legacy_i[0].uoc_carry)
   `TK_ASSERT(WindowAfterRow, window_early == '0)
   `TK_ASSERT(StartMarkedAsRow, start |-> start_marked == start_marked_row)
+  `TK_ASSERT(BufferWriteAsTake, buffer_write == take_write)
   `TK_ASSERT(BuildValidContiguous, (build_valid_i & (build_valid_i + 1'b1)) == '0)
   `TK_ASSERT(BufferBound, count_q <= MAX_UOPS_COUNT)
   `TK_ASSERT(LinesBound, lines_q != '0 && int'(lines_q) <= int'(MAX_LINES))
