@@ -90,13 +90,11 @@ module tk_uop_cache_build
   localparam int unsigned MAX_LINES = (WAYS < UC_MAX_LINES) ? WAYS : UC_MAX_LINES;
   localparam int unsigned MAX_UOPS = MAX_LINES * UC_LINE_UOPS;
   localparam int unsigned BUFFER_COUNT_W = $clog2(MAX_UOPS + DECODE_WIDTH + 1);
-  localparam int unsigned SLOT_W = $clog2(DECODE_WIDTH);
   localparam int unsigned END_W = WINDOW_OFFSET_W + 1;  // window offset plus one carry bit
   localparam int unsigned LAST_HALFWORD_LSB = WINDOW_BITS - 16;
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [BUFFER_COUNT_W-1:0] count_t;
-  typedef logic [SLOT_W-1:0] slot_index_t;
   typedef logic [UC_LINE_COUNT_W-1:0] line_count_t;
 
   localparam count_t MAX_UOPS_COUNT = count_t'(MAX_UOPS);
