@@ -523,6 +523,13 @@ row, so a notice that names only the earlier block's own previous line
 from) drops the carry-in build as well. This costs a build and never keeps
 a stale one.
 
+U1's path decision settles late in its cycle, so the build registers each
+legacy block and writes its row one cycle later. The row's mark then takes
+the invalidations of both cycles. In the write cycle the row still holds the
+older block of that FTQ index, so a window, a capture start or a carry-in
+check that names it treats it as already replaced. A window cannot arrive
+that early, because it passes the legacy issue queue and I1 and I2 first.
+
 A block is a build candidate when ``UOC_EN`` is set, its reuse filter bit was
 set when U1 sent it (or ``FILTER_EN`` is clear), it is not legacy-only, it has
 no fault and builds are not stopped by sfence.vma. The build buffer captures
@@ -536,6 +543,13 @@ blocks. Its carry-in is taken from the first
 micro-op's PC (a straddler lies in the previous window). Its carry-out is set
 when the block is not taken and its micro-ops stop at halfword 14, or it has
 none and ends at halfword 15.
+
+The start decides the next build state in its own cycle, so the carry-in and
+the mark are worked out for every decoder slot in parallel and the start only
+selects one. The buffer's writes in the start cycle do not wait for the count
+of the slots taken either. A block's micro-ops sit in adjacent slots, so each
+goes to its slot number less the start slot. The tags' commit and cancel come
+from the invalidation terms alone and never depend on the decoder's group.
 
 The tags plan the build's ways in two registered stages, which run every
 cycle on the key and line count that the build holds. The first stage reads
