@@ -525,10 +525,17 @@ no fault and builds are not stopped by sfence.vma. The build buffer captures
 the micro-ops of one candidate block as the queue accepts them, from its first
 micro-op to the decoder's done report. A decoder group can hold the tail of
 one block, several short blocks and the head of another. The build starts
-only on the first candidate that begins in the group (by slot, then the first
-block with no micro-op) and takes only micro-ops of that block's sequence
-number, so the other blocks of the group are not built and no line mixes two
-blocks. Its carry-in is taken from the first
+only on the oldest candidate that begins in the group and takes only
+micro-ops of that block's sequence number, so the other blocks of the group
+are not built and no line mixes two blocks. The oldest is found by comparing
+the sequence numbers of the first candidate by slot and the first candidate
+with no micro-op. A straddling block of one halfword has no micro-op and
+usually ends in the group that begins the next block. That next block is
+sequential and is not looked up in legacy mode, so it can only hit once the
+straddling block hits, and taking the next block instead would keep both on
+the legacy path for good.
+
+A build's carry-in is taken from the first
 micro-op's PC (a straddler lies in the previous window). Its carry-out is set
 when the block is not taken and its micro-ops stop at halfword 14, or it has
 none and ends at halfword 15.

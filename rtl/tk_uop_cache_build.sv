@@ -393,13 +393,19 @@ module tk_uop_cache_build
   uop_t uop_q[MAX_UOPS];
 
   // CAPTURE START
-  // A group can end several blocks and begin another. Only the first
-  // eligible block that begins in it is taken, by slot, then the first block
-  // with no micro-op, and every other block of the group goes unbuilt.
+  // A group can end several blocks and begin another. Only the oldest
+  // eligible block that begins in it is taken, and every other block of the
+  // group goes unbuilt.
   logic start_allowed;
   logic start;
+  logic start_found;
   logic start_empty;
+  logic empty_found;
+  logic empty_older;
   slot_index_t start_slot;
+  seq_t start_uop_seq;
+  seq_t empty_seq;
+  seq_t empty_age;
   seq_t start_seq;
   index_t start_index;
   index_t start_pred_index;
@@ -411,29 +417,37 @@ module tk_uop_cache_build
   assign start_allowed = state_q == BUILD_IDLE && uoc_en_i && !stop_q && !flush_i && !fencei_i &&
       !sfence_valid_i && !bkpt_write_i;
 
+  // First eligible block by slot, and first eligible block with no micro-op
   always_comb begin
-    start = 1'b0;
-    start_empty = 1'b0;
+    start_found = 1'b0;
     start_slot = '0;
-    start_seq = build_done_seq_i[0];
+    start_uop_seq = build_uop_i[0].seq;
     for (int unsigned i = DECODE_WIDTH; i > 0; i--) begin
       if (uop_eligible[i-1]) begin
-        start = 1'b1;
+        start_found = 1'b1;
         start_slot = slot_index_t'(i - 1);
-        start_seq = build_uop_i[i-1].seq;
+        start_uop_seq = build_uop_i[i-1].seq;
       end
     end
+    empty_found = 1'b0;
+    empty_seq   = build_done_seq_i[0];
     for (int unsigned j = DONE_WIDTH; j > 0; j--) begin
-      if (!start && empty_eligible[j-1]) begin
-        start_empty = 1'b1;
-        start_seq = build_done_seq_i[j-1];
+      if (empty_eligible[j-1]) begin
+        empty_found = 1'b1;
+        empty_seq   = build_done_seq_i[j-1];
       end
     end
-    if (start_empty) begin
-      start = 1'b1;
-    end
-    start = start && start_allowed;
   end
+
+  // A straddling block often ends in the group that carries the next block's
+  // first micro-ops. It is taken when it is the older of the two, because the
+  // block after it is sequential and not looked up in legacy mode, so leaving
+  // it unbuilt would keep both on the legacy path.
+  assign empty_age = start_uop_seq - empty_seq;
+  assign empty_older = !empty_age[SEQ_W-1];
+  assign start_empty = empty_found && (!start_found || empty_older);
+  assign start = (start_found || start_empty) && start_allowed;
+  assign start_seq = start_empty ? empty_seq : start_uop_seq;
 
   // A straddler lies in the previous window, so carry-in shows in the first
   // micro-op's PC. Its first halfword came from the block before, whose mark
