@@ -200,8 +200,6 @@ param-runs: $(PARAM_STATUS)
 # is printed as well, so that a mended fault is seen and the run taken off
 # this list.
 KNOWN_FAILING_RUNS :=
-# The block after a block [15..15] is not cached for about 1,400 iterations.
-KNOWN_FAILING_RUNS += test-uoc_straddle_snoop-seed8
 
 # The runs go through a second make, which takes JOBS slots when no job
 # server runs above it. The harness is the first prerequisite, so that under
