@@ -772,6 +772,7 @@ module tk_uop_cache_build
   `TK_ASSERT_KNOWN(EventsKnown, {built_o, aborted_o})
 
   `TK_COVER(CoverEmptyBlockBuild, start && start_empty)
+  `TK_COVER(CoverEmptyBeforeUopBlock, start && start_empty && start_found)
   `TK_COVER(CoverCarryInBuild, start && start_carry_in)
   `TK_COVER(CoverThreeLines, alloc_valid_o && lines_q == line_count_t'(MAX_LINES))
   `TK_COVER(CoverWriteStall, wr_valid_o && !wr_ready_i)
