@@ -1790,6 +1790,15 @@ void abort_case(Context& context, const std::string& name, Code& code, const Blo
   }));
   items.push_back(flush_item(true));
   items.push_back(snapshot(counts));
+  // Random code could end the clean block in a partial marker, which aborts
+  // the build, so its window must be forced to whole instructions
+  std::vector<unsigned> ends = code.ends(clean.window, clean.start, false);
+  if (std::find(ends.begin(), ends.end(), clean.end) == ends.end()) {
+    items.push_back(call_item([name](Bench& bench) {
+      bench.report("clean build after " + name + " does not end on an instruction");
+      return true;
+    }));
+  }
   build(items, clean);
   items.push_back(expect_counts(counts, 1, 0, 0, "clean build after " + name));
   deliver(items, clean);
@@ -1870,6 +1879,7 @@ void test_aborts(Context& context) {
     Code local(context.seed + 9);
     local.force(wp - 1, 15, {2});
     local.force_uniform(wp, 1);
+    local.force_uniform(wp + 4, 1);
     Block a = make_block(wp - 1, 15, 15, false);
     a.legacy_only = true;
     Block b = make_block(wp, 0, 3, true, true, true);
@@ -2400,12 +2410,23 @@ void random_test(Context& context, const RandomConfig& config, unsigned index) {
   bool stalled = false;  // the FTQ issues nothing after a fault until the redirect
   auto source = [&, state](Item& item) {
     auto& [loop, position, repeats, left, redirect_in] = *state;
+    // The redirect that follows a fence.i, breakpoint write, sfence.vma or
+    // fault is still sent when the list runs out. Without it the blocks in
+    // flight would be built, which the front end never lets happen.
+    if (left == 0 && redirect_in > 0) {
+      redirect_in = -1;
+      item = flush_item(true);
+      item.immediate = true;
+      return true;
+    }
     if (left == 0) return false;
     --left;
     unsigned roll = unsigned(random() % 1000);
     item = Item{};
     item.immediate = true;
     if (redirect_in > 0 && --redirect_in == 0) {
+      // None pending again, so that later sfence.vma and faults are drawn
+      redirect_in = -1;
       item = flush_item(true);
       item.immediate = true;
       position = 0;
