@@ -470,9 +470,9 @@ module tk_uop_cache_build
   uop_t uop_q[MAX_UOPS];
 
   // CAPTURE START
-  // A group can end several blocks and begin another. Only the first
-  // eligible block that begins in it is taken, by slot, then the first block
-  // with no micro-op, and every other block of the group goes unbuilt.
+  // A group can end several blocks and begin another. Only the oldest
+  // eligible block that begins in it is taken, and every other block of the
+  // group goes unbuilt.
   logic start_allowed;
   logic start;
   logic start_found;
@@ -482,6 +482,8 @@ module tk_uop_cache_build
   logic [DONE_WIDTH-1:0] empty_pick;  // first eligible block with no micro-op
   seq_t start_uop_seq;
   seq_t empty_seq;
+  seq_t empty_age;
+  logic empty_older;
   seq_t start_seq;
   index_t start_index;
   row_t start_row;
@@ -491,6 +493,7 @@ module tk_uop_cache_build
   assign start_allowed = state_q == BUILD_IDLE && uoc_en_i && !stop_q && !flush_i && !fencei_i &&
       !sfence_valid_i && !bkpt_write_i;
 
+  // First eligible block by slot, and first eligible block with no micro-op
   always_comb begin
     start_pick = '0;
     start_uop_seq = build_uop_i[0].seq;
@@ -514,7 +517,13 @@ module tk_uop_cache_build
 
   assign start_found = |start_pick;
   assign empty_found = |empty_pick;
-  assign start_empty = empty_found && !start_found;
+  // A straddling block often ends in the group that carries the next block's
+  // first micro-ops. It is taken when it is the older of the two, because the
+  // block after it is sequential and not looked up in legacy mode, so leaving
+  // it unbuilt would keep both on the legacy path.
+  assign empty_age = start_uop_seq - empty_seq;
+  assign empty_older = !empty_age[SEQ_W-1];
+  assign start_empty = empty_found && (!start_found || empty_older);
   assign start = (start_found || start_empty) && start_allowed;
   assign start_seq = start_empty ? empty_seq : start_uop_seq;
 
@@ -943,6 +952,7 @@ module tk_uop_cache_build
   `TK_ASSERT_KNOWN(EventsKnown, {built_o, aborted_o})
 
   `TK_COVER(CoverEmptyBlockBuild, start && start_empty)
+  `TK_COVER(CoverEmptyBeforeUopBlock, start && start_empty && start_found)
   `TK_COVER(CoverCarryInBuild, start && start_carry_in)
   `TK_COVER(CoverThreeLines, alloc_valid_o && lines_q == line_count_t'(MAX_LINES))
   `TK_COVER(CoverWriteStall, wr_valid_o && !wr_ready_i)
