@@ -164,7 +164,8 @@ come from pipelining the micro-op cache tags for the clock.
      - Tags banked by set parity and data by half line, so every
        fall-through into the next line pairs.
      - ``make test`` cases ``pair_line_cross``, ``pair_line_halves`` and
-       ``pair_straddle`` (the last fails, see the README's known issues)
+       ``pair_straddle`` (which reaches its across-line pair through a
+       redirect, because the pair forms only with two free credits)
    * - R15
      - A tight loop taken to halfword 0 of its own window, with a dangling
        32-bit first half at halfword 15 after it, gives the second block of a

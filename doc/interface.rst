@@ -914,11 +914,13 @@ below, not the path of each block.
   I2 in the same cycle (by the way it has just read) through P, X, D1, D2
   and the build buffer. A block that missed uses the fill's victim way as its
   pointer.
-- In its write slot the build compares its key with the set's tags, drops a
-  duplicate, allocates and writes the data row. The tag becomes valid in a
-  later cycle, and an invalidation that hits the build's pointers or ASID in
-  that cycle cancels the tag write. The victim is never a way that a lookup
-  in flight still reads.
+- The build's key is compared with the set's tags and its ways are planned
+  over the two cycles before its write slot. A set that an invalidation or a
+  lookup changes meanwhile holds the slot request until a new plan is made.
+  In its write slot the build drops a duplicate, or allocates and writes the
+  data row. The tag becomes valid in a later cycle, and an invalidation that
+  hits the build's pointers or ASID in that cycle cancels the tag write. The
+  victim is never a way that a lookup in flight still reads.
 - A redirect or resync aborts a build only when its block is incomplete. A
   complete build survives and stays subject to every invalidation.
 - An sfence.vma marks blocks from I2 to the commit by ASID. Until the next

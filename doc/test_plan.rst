@@ -100,7 +100,7 @@ Runs
      - the directed tests below
    * - ``test-NAME-seedN``
      - a directed test at a seed at which it failed in a campaign of seeds 1
-       to 40, kept so that the fault stays in view
+       to 40, kept as a regression run after the fault was mended
        (``test-uoc_straddle_snoop-seed8``)
 
 Target measurement
