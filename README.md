@@ -54,10 +54,11 @@ predictor ══2══► FTQ (32) ══2══► U1 ────┬─► re
   builds, and a 512-entry reuse filter. Sets 8 to 64 and ways 4 to 8 are parameters.
 - Path controller with per-block path choice at U1 for up to two blocks per
   cycle on either path, legacy pairs offered to the instruction cache from a
-  four-entry issue queue, block-ordered writes
-  into the queue with any number of switches in flight, a build write slot
-  within a bound, clock gates on the instruction cache data RAMs, the aligner
-  and the decoder, a saturating idle timer, wake timing of at most 4 cycles
+  four-entry issue queue, block-ordered writes into the queue with any
+  number of switches in flight, a build write slot within a bound, clock
+  gates on the instruction cache data RAMs, the aligner, the decoder and the
+  micro-op cache data banks (clocked in legacy mode only for build writes and
+  queued reads), a saturating idle timer, wake timing of at most 4 cycles
   from U1 to I1, and a forward-progress watchdog that forces legacy mode.
 - Micro-op queue of 48 entries, six written and six delivered per cycle.
 - Register block with the full map and a C header in `include/`.
@@ -79,7 +80,12 @@ build/tk_harness --elf sw/loops/crc32.elf --commits build/sw/crc32.commits --uoc
 
 `.ci/run` installs what it needs and runs lint, test, elab and the mutants of
 the units whose tests pass (`make mutants-ci`), each mutant against its own
-named test, and prints the time of each step. Every Verilator build compiles
+named test, and prints the time of each step with the load average.
+`make test` builds and runs its four parts under one make with `JOBS`
+slots, and Verilator's own make joins that job server, so the unit
+testbenches, the top-level harness and the seven parameter builds share the
+cores and each run starts once its build is done. The parameter builds link
+the top-level harness objects instead of compiling them again. Every Verilator build compiles
 through ccache when it is installed, with the cache in `build/ccache`, so a
 mutant rebuilds only the C++ files that its line changes. CI does not rerun
 an equivalence proof of a surviving mutant whose recorded input digest still
@@ -122,22 +128,26 @@ taken came from the cache (doc/test_plan.rst, "Target measurement").
 
 | kernel | from the cache (85%) | fewer data reads (80%) | micro-ops per cycle (5.5) |
 |---|---|---|---|
-| collatz | 51.0% missed | 39% missed | 5.09 missed |
-| compressed | 79.4% missed | 55% missed | 5.99 met |
-| crc32 | 56.1% missed | 35% missed | 5.12 missed |
-| fusion | 80.0% missed | 53% missed | 5.63 met |
-| matmul | 64.5% missed | 46% missed | 5.98 met |
-| memcpy | 82.6% missed | 47% missed | 5.55 met |
-| nops | 77.3% missed | 50% missed | no hit run, missed |
-| saxpy | 77.1% missed | 48% missed | 5.99 met |
-| sort | 77.1% missed | 47% missed | 5.97 met |
-| strings | 52.4% missed | 36% missed | 5.91 met |
+| collatz | 50.8% missed | 42% missed | 5.10 missed |
+| compressed | 77.2% missed | 52% missed | 5.99 met |
+| crc32 | 54.2% missed | 27% missed | 5.12 missed |
+| fusion | 79.8% missed | 56% missed | 5.63 met |
+| matmul | 65.4% missed | 47% missed | 5.99 met |
+| memcpy | 81.7% missed | 48% missed | 5.55 met |
+| nops | 73.6% missed | 48% missed | no hit run, missed |
+| saxpy | 76.7% missed | 47% missed | 5.99 met |
+| sort | 78.6% missed | 49% missed | 5.97 met |
+| strings | 49.4% missed | 33% missed | 5.81 met |
 
 The throughput measurement is memcpy, whose five hit runs cover every
 micro-op the cache delivered (5.55 per cycle). The directed test
 `uoc_ten_uops`, a window of ten micro-ops in two lines, streams at 6.00.
 nops gave no hit run of 32 cycles in which every micro-op came from the
-cache, so it has no figure.
+cache, so it has no figure (see the known issues). The kernel runs with the
+cache on and the `upc-` runs also print `FIGURES` lines, which sort every
+legacy micro-op by the block it came from and why that block went to the
+legacy path, and count what ended each hit run (doc/design_review.rst,
+"Micro-op cache figures").
 
 The miss bound is measured by the test `power_miss_bound`, from the cycle U1
 sends a block to the legacy path in stream mode to the cycle the instruction
@@ -149,15 +159,16 @@ timer saturated in the longest).
 | worst U1 to I1, cycles (bound 4) | 1 | 2 | 3 | 4 |
 
 `make test SEED=11` runs the reference model's self-check, the aligner
-testbench (40 tests), the micro-op cache testbench (43 tests at 32x8, 8x4,
-64x8 and 4x2 sets by ways) and 120 top-level runs, which include seven
-parameter builds (micro-op cache 8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue
-24) and sixteen tests of the two-block legacy path. On the final tree the
-aligner and micro-op cache testbenches pass every test, and 118 top-level
-runs pass. Two fail on known issues (`test-pair_double_miss` and
-`test-pair_straddle`, see below). `make lint` and `make elab` pass. `make model`
-checks the two protocol models (1,677,030 and 811,861 states, both under a
-minute), and was not rerun this time because neither model changed. The mutant results are in
+testbench (40 tests), the micro-op cache testbench (44 tests at 32x8, 8x4,
+64x8 and 4x2 sets by ways, and nine pinned runs at seeds that once failed)
+and 134 top-level runs, which include seven parameter builds (micro-op cache
+8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue 24), sixteen tests of the
+two-block legacy path and ten `mix-` runs of the kernels with other L2
+latencies, misprediction rates, rename stalls and snoop rates. On the final
+tree every test and run passes, and `KNOWN_FAILING_RUNS` is empty. `make
+lint` and `make elab` pass. `make model` checks the two protocol models
+(1,677,030 and 811,861 states, both under a minute), and was not rerun this
+time because neither model changed. The mutant results are in
 [dv/mutants/README.rst](dv/mutants/README.rst).
 
 ### Synthesis
@@ -172,98 +183,114 @@ ten worst paths and the cell count and area, and fails on negative slack.
 
 | design | worst setup slack | cells | area |
 |---|---|---|---|
-| full front end | -2,481.7 ps | 411,318 | 95,746 um2 |
-| full front end, micro-op cache tags and reuse filter read as black boxes (trial) | -159.7 ps | 269,795 | 74,654 um2 |
+| full front end | -35.4 ps | 419,907 | 96,486 um2 |
 | legacy front end, before the micro-op cache joined the top level | +42.8 ps | 123,534 | 44,086 um2 |
 
 The area includes the macros: eight 128x64 tag macros, eight 256x256 and
 eight 256x32 data macros for the instruction cache, and twenty-six 128x64
-for the micro-op cache data. Every failing path of the full design ends in
-the micro-op cache tags' allocation plan (see the known issues). The tool
-relaxes the whole clock when one path misses far, so the other units' own
-slack shows only in the trial, which ran `make synth` with the two modules
-read as black boxes from a scratch copy of the synthesis script. There the
-instruction cache's I2 to pseudo-LRU update missed by 159.7 ps (49 cells),
-the aligner's fetch buffer empty flag by 14.3 ps and the build buffer's
-state from the redirect input by 3.5 ps. No other unit had a failing path.
+for the micro-op cache data. All 62 failing endpoints of the full design run
+from the aligner's fetch buffer picks into the instruction queue entries (44
+cells, see the known issues). The micro-op cache tags plan a build's ways
+over two registered stages, which took the full design from -2,481.7 ps to
+within the clock everywhere else.
 
 ## Known issues
 
 - The micro-op cache misses its share and data-read targets on every kernel
-  (table above), after two attempts: the bank and window budget of the
-  first build, and the used marks (doc/design_review.rst, C5), which raised
-  the share on every kernel (crc32 49.0% to 56.1%, memcpy 63.8% to 82.6%).
-  A window holds at most three ways of entries, so a window with several
-  two-line blocks (crc32, collatz) cannot keep them all, and in legacy mode
-  only taken targets are looked up, so the blocks after a block that is not
-  cached stay on the legacy path until the next taken branch (C7, not
-  built). Micro-ops per cycle miss 5.5 on crc32 (5.12, C8) and collatz
-  (5.09, C9, whose two-block loop of five micro-ops cannot pass 5 within
-  the specification's two blocks per cycle). nops gave 6.00 on earlier
-  trees but no hit run of 32 cycles on this one. Whether the used marks or
-  the two-block legacy path took its runs away was not found.
+  (table above). We made three attempts: the bank and window budget of the
+  first build, the used marks (doc/design_review.rst, C5), and a breakdown of
+  every legacy micro-op by the block it came from (doc/design_review.rst,
+  "Micro-op cache figures", printed by the `kernel-*-uoc` and `upc-*` runs).
+  The breakdown shows three limits. With 5% planted mispredictions, 7% to
+  16% of all micro-ops come from wrong-path blocks on the legacy path, which
+  bounds collatz and matmul below 85% and crc32's read reduction near 45%.
+  Windows that need four or five lines keep three, because the requirements
+  allow at most three ways per window (trials with four and six ways raised
+  the share but cannot be built). In legacy mode only taken targets are
+  looked up (C7, tried and not worth its cost).
+- Without planted mispredictions the loops at the end of fusion and nops are
+  never cached, because a later block of each loop is captured again every
+  pass as a duplicate and holds the single build buffer whenever the loop's
+  head arrives (C6). This is why nops has no hit run of 32 cycles. Two
+  remedies were tried on scratch copies (no build of a block whose entry is
+  present, and dropping a duplicate when the plan has compared its key); both
+  restored nops but lowered the share on other kernels, and neither is
+  built.
+- Micro-ops per cycle miss 5.5 on crc32 and collatz (C8, C9; collatz's
+  two-block loop of five micro-ops cannot pass 5 within two blocks per
+  cycle).
+- Pipelining the micro-op cache tags for the clock (C10, C11) made a build
+  wait one more cycle for its slot, and starting a build on the oldest
+  eligible block of a decode group mended a loop that was never cached
+  (`test-uoc_straddle_snoop-seed8`). Between them the seed-11 share moved
+  against the tree before them (table above): crc32 56.1% to 54.2%, strings
+  52.4% to 49.4%, nops 77.3% to 73.6% and compressed 79.4% to 77.2%, while
+  sort and matmul rose. The data-read reduction fell on crc32 (35% to 27%),
+  strings and compressed (3 points each) and rose on collatz and fusion (3
+  points each). At seeds 12 and 13 the start rule alone moved the same
+  kernels by -5 to +3.4 points in both directions (averages over seeds 11
+  to 13 from -1.9 to +0.1 points), so part of it is the wrong paths
+  diverging, but a small real loss is not ruled out.
 - `test-decode_sweep` takes about 13 seconds alone, but it once exceeded the
   120-second run timeout while seven parameter builds and other jobs loaded
   the machine.
-- `KNOWN_FAILING_RUNS` in dv/tests.mk lists runs that fail on a known issue,
-  so that their failure is printed without failing `make test`. Two runs
-  are on it, and neither delivers a wrong micro-op. In `test-pair_straddle`
-  the fall-through from a block that ends on a dangling halfword into the
-  next line never enters I1 as a pair, although the pair rule allows it, so
-  that loop runs slower than it could. In `test-pair_double_miss` the two
-  blocks never enter I1 together with both lines absent, because the
-  instruction cache takes slot 0 alone while it holds one credit, so the
-  design's handling of a pair that misses twice is not reached by any test.
 - The micro-op cache data banks carry no parity, so an upset there is
   delivered on every hit and not recorded (doc/design_review.rst, C3). The
   harness injects upsets only into the instruction cache.
-- `make synth` misses the 425 MHz clock (table above) by 2,481.7 ps. The
-  worst paths run from the sfence.vma input and the U1 results into the
-  micro-op cache's allocation plan (victim, found and chosen flags of the
-  tags), about 100 cells deep. Two attempts (planning the ways a cycle
-  before the slot, and moving the FTQ refill, the FORCE count and the
-  aligner's empty flag to flops) did not close it, and the used marks made
-  it longer. With the tags and the reuse filter read as black boxes, the
-  instruction cache's pseudo-LRU update from I2 misses by 159.7 ps and the
-  aligner's fetch buffer by 14.3 ps.
-- The RTL is 10,665 lines, above the 7,000 to 9,000 the requirements
-  expect.
+- `make synth` misses the 425 MHz clock by 35.4 ps (table above), at 62
+  endpoints from the aligner's fetch buffer picks into the instruction queue
+  entries. A run two commits earlier, before the build buffer registered
+  U1's legacy blocks, missed by 60.3 ps in the micro-op cache build and tags
+  with the aligner passing, so small changes move paths elsewhere by 100 to
+  200 ps. This round made four attempts (the tags' plan in two stages, the
+  pseudo-LRU update a cycle late, the fetch buffer's flags picked by pop
+  count, the U1 legacy block registered in the build), and the clock is
+  still missed.
+- The RTL is 11,430 lines (`wc -l` of rtl/*.sv and rtl/*.svh), above the
+  7,000 to 9,000 the requirements expect, and four files are past the
+  requirements' split guide of about 600 lines of logic:
+  tk_uop_cache_build.sv (963 lines), tk_uop_cache_tags.sv (904),
+  tk_ftq.sv (856) and tk_icache.sv (799). None has been split yet.
 - Mutants M09, M31 and M35 change a reset value and are counted as proved
   equal, but the equivalence tool does not compare reset values (M31 passed
   although it changes a port in the first cycle after reset), so these rows
   rest on the reasons written in dv/mutants/equivalent.tsv. M27 (micro-op
   cache) survives, cannot change what the unit delivers, and is waived
   because its proof did not finish (see dv/mutants/README.rst).
-- CI misses its ten-minute aim. On a clean clone of this tree with an empty
-  HOME (`env -i HOME=$(mktemp -d) PATH=$PATH CI=true .ci/run`, 8 cores and
-  no other job), `.ci/run` passed in 1,133 s. It printed 20 s for
-  `make -k -j8 -O lint`, 622 s for `make -k test SEED=11`, 1 s for
-  `make elab` and 485 s for `make mutants-ci` (24 rows killed, 5 counted
-  from recorded proofs, 1 waived). `make test` alone is past ten minutes.
-  Most of its time goes to the seven parameter harness builds of
-  `make param-runs`, which build at once and hold seven of the eight make
-  job slots while the kernel, `ipc-` and `upc-` runs wait behind them. No
-  check was trimmed to save time.
-- Clock gates sit in front of the instruction cache data RAMs, the aligner
-  and the decoder only. The micro-op cache data banks are not gated in
-  legacy mode, although the architecture enables them only for build
-  writes. The clock gate enables come from flops on the same edge, which
-  `make elab` reports as two warnings (the FTQ's resync flop and the power
-  part's legacy enable).
+- CI misses its ten-minute aim. On a clean clone of the final tree with an
+  empty HOME (`env -i HOME=$(mktemp -d) PATH=$PATH CI=true .ci/run`, 8
+  cores and no other job), `.ci/run` passed in 797 s. It printed 24 s for
+  `make -k -j8 -O lint`, 357 s for `make -k test SEED=11`, 2 s for
+  `make elab` and 409 s for `make mutants-ci` (24 rows killed, 5 counted
+  from recorded proofs, 1 waived), at load averages of 1 to 8. The same
+  steps took 1,133 s before the test flow was run under one parallel make.
+  No check was trimmed.
+- The clock gate enables of the FTQ's resync flop and of the power part's
+  legacy enable come from flops on the same edge, which `make elab` reports
+  as two warnings.
 - The harness cannot see which blocks read a snooped line before the
   invalidation, and lets off every block of a line that L2 is asked for
   again after the snoop (see doc/test_plan.rst).
-- `make sim4` (the four-state simulator) was run with seed 11 on the design
-  with the micro-op cache and clock gates, before the watchdog's redirect
-  cancel and before the two-block legacy path, and not on this tree. The model check, the aligner testbench (29 of 29), the seven
-  parameter builds and 96 of 97 top-level runs passed. `test-decode_sweep`
-  hit its 120-second timeout under load and passed alone in 49 seconds.
-  The micro-op cache testbench did not build, because its expected widths
-  of `fetch_t` and `window_t` (154 and 433 bits) predate the pair flag. With
-  155 and 434 it passed 43 of 43 tests at each of its four sizes. After the
-  redirect cancel, all 97 top-level runs passed in the four-state simulator.
-  It warns that loop indices are wider than their ranges (micro-op cache
-  tags, aligner, FTQ and register block), which is harmless.
+- A miss that L2 takes while a snoop of the same line is still open is
+  poisoned by that snoop and fetched again. The specification allows it, and
+  it costs one refetch. Random runs with a snoop every 50 cycles and L2
+  latencies of 150 or 400 cycles livelock the stimulus this way (every
+  refetch is snooped again), so the `mix-*` runs leave those settings out.
+- `make sim4` (the four-state simulator) ran with seed 11 on the tree before
+  the last build buffer changes (the tags' two-stage plan included, the
+  oldest-block start rule and the registered U1 legacy block not). The
+  model check, the micro-op cache testbench (44 of 44 at every size) and
+  133 top-level runs passed, and the one run then on `KNOWN_FAILING_RUNS`
+  failed as listed. The aligner testbench did not build there because it
+  included a header of the two-state simulator only. With that include
+  removed it passed 40 of 40 in the four-state simulator. It was not rerun
+  on the final tree.
+- The pair rule lets a block whose next block was not yet translated, taken
+  by U1 from FTQ slot 1, leave the legacy issue queue alone, and a
+  fall-through pair forms only when the older block finds two free credits.
+  In a decode-bound loop that crosses a line (`pair_straddle`'s plain loop)
+  the pair then forms 0 to 3 times per run. The loop's rate does not depend
+  on it, and the test reaches the pair through a redirect.
 - `make coverage`, `make formal` and `make pnr` are not built yet and fail
   when run.
 - Counter wrap-around is not tested.
