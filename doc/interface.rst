@@ -757,6 +757,21 @@ Collisions
        block looked up; the order against micro-ops already in flight is free
    * - sfence.vma and a build for the same ASID
      - the build aborts; builds stay off until the next redirect
+   * - a replacing build and a read of the entry it replaces
+     - the read pins the old ways, which the build does not take until the
+       read is done; the read delivers the old entry's micro-ops
+   * - a replacing build and an invalidation of the entry it replaces
+     - the old entry leaves; the build proceeds unless the invalidation hits
+       its own pointers or ASID
+   * - a build write and a buffered copy of its row
+     - the copy is removed in the cycle of the write; a read of that row
+       never follows a write with the old line, because a build never
+       writes a row that a queued read pins
+   * - fence.i and buffered lines
+     - every buffered line is removed with the flash clear
+   * - the check at the aligner and a build in its write slot
+     - the order is free; a block checked before the new tags are valid
+       may be captured, and the check before allocation then drops it
 
 Registers
 ---------
@@ -859,6 +874,18 @@ and has no effect. Reserved fields read as 0 and ignore writes. The C header
      - CNT_CYCLES
      - RO
      - cycles since reset
+   * - 0x0F0
+     - CNT_UOC_LINES
+     - RO
+     - micro-op cache lines read for served blocks
+   * - 0x0F8
+     - CNT_UOC_BANK_READS
+     - RO
+     - micro-op cache data bank reads for served blocks
+   * - 0x100
+     - CNT_UOC_NO_CUT
+     - RO
+     - legacy blocks not built because a longer entry has no cut at their end
 
 Counters are 64 bits and wrap.
 
@@ -887,20 +914,40 @@ paths. Which blocks hit depends on timing (a build finishes some cycles after
 its block is delivered), so a testbench checks the stream and the rules
 below, not the path of each block.
 
-- An entry is keyed by window, ASID, translation enable, start halfword, end
-  halfword and carry-in. A lookup hits only on an exact key match, and a taken
-  block never hits an entry that ends on a dangling halfword. A block that
-  ends at halfword 15 on the first half of a 32-bit instruction gives a
-  partial marker when taken and leaves a dangling halfword when not, while
-  any other block gives the same micro-ops taken or not, so one entry serves
-  both. The
-  translation enable is part of the key, so M-mode code at the same VA as a
-  user loop never hits the user's entries, and a block reuses the previous
-  block's translation only in the same context.
-- An entry holds the lines built from one block, 1 to 3 lines of up to six
-  micro-ops. The bank of every line is chosen at allocation from the way it
-  is written to, and the first line of an entry prefers the bank given by its
-  set's parity. Reads that meet in one bank are serialized.
+- An entry holds the micro-ops built from one block and is keyed by window,
+  ASID, translation enable, start halfword and carry-in. The translation
+  enable is part of the key, so M-mode code at the same VA as a user loop
+  never hits the user's entries, and a block reuses the previous block's
+  translation only in the same context. Two valid entries never share a key.
+- The entry's end halfword is stored with it but is not part of the key. Its
+  *cuts* are the halfwords at which one of its micro-ops ends (the last
+  halfword of the micro-op's last instruction), and its end. The first
+  instruction of a fused pair and an eliminated nop end no micro-op, so their
+  last halfwords are not cuts. An entry *carries out* when its block was not
+  taken and left a dangling halfword, and then its end is 15 and its last
+  micro-op ends at 14 (or it has none).
+- An entry *serves* a block when the key matches, all of the entry's lines
+  are valid, the block's end is one of the entry's cuts, and not all three
+  of: the block is taken, it ends at the entry's end, and the entry carries
+  out. This one rule decides every lookup, the check that keeps a block out
+  of the build buffer, and the check before a build allocates.
+- A block that is served takes the entry's micro-ops up to its own end and
+  no others. Only a block that ends at the entry's end takes its dangling
+  halfword, so a taken block that ends at an earlier cut hands over no
+  carry. A block that ends on the first instruction of a fused pair or on an
+  eliminated nop is not served, because in the block that instruction ends
+  the stream.
+- An entry holds 1 to 3 lines of up to six micro-ops, and a block with no
+  micro-op is cached as a one-line entry with none. A served block reads
+  only the lines that hold its micro-ops (``CNT_UOC_LINES``). The bank of
+  every line is chosen at allocation from the way it is written to, and the
+  first line of an entry prefers the bank given by its set's parity.
+- The four lines most recently read from the data banks are kept in a line
+  buffer. A line found there is not read from its bank (``CNT_UOC_BANK_READS``
+  counts only bank reads), and a build write to a row removes that row's
+  buffered copy in the same cycle. Up to two lines per cycle are read, from
+  any mix of the buffer and the two banks, and two reads that meet in one
+  bank with neither line buffered are serialized.
 - A block is delivered by exactly one path. The stream it produces is the
   same on both paths, including fusion, nop elimination and the partial
   marker.
@@ -914,11 +961,23 @@ below, not the path of each block.
   I2 in the same cycle (by the way it has just read) through P, X, D1, D2
   and the build buffer. A block that missed uses the fill's victim way as its
   pointer.
+- Every legacy block that the aligner takes is checked against the tags
+  with its carry-in and end, by the rule above. A block that an entry serves
+  is never built, and neither is a block with the key of an entry that ends
+  later when the block's end is not one of its cuts (``CNT_UOC_NO_CUT``). A
+  taken block whose end is not the end of an instruction (it ends on the
+  first halfword of a 32-bit instruction) is never built, because that
+  prediction is wrong.
+- A block with the key of an entry that ends earlier replaces that entry.
+  The old entry's ways count as free for the build, except that a read in
+  flight still pins them, and the old tags leave in the cycle the new tags
+  are written. A lookup with that key misses from then until the new entry
+  becomes valid.
 - The build's key is compared with the set's tags and its ways are planned
   over the two cycles before its write slot. A set that an invalidation or a
   lookup changes meanwhile holds the slot request until a new plan is made.
-  In its write slot the build drops a duplicate, or allocates and writes the
-  data row. The tag becomes valid in a later cycle, and an invalidation that
+  In its write slot the build drops a block that an entry now serves, or
+  allocates and writes the data row. The tag becomes valid in a later cycle, and an invalidation that
   hits the build's pointers or ASID in that cycle cancels the tag write. The
   victim is never a way that a lookup in flight still reads.
 - A redirect or resync aborts a build only when its block is incomplete. A
@@ -934,12 +993,14 @@ below, not the path of each block.
   the blocks after it to the legacy path. In legacy mode a block is looked up
   only when it is not sequential (a taken target, or the first block after a
   redirect or resync), and a hit switches back to stream mode.
-- A block is built only when its reuse filter bit was already set when it was
-  sent to the legacy path, so a block is built on its second legacy fetch at
-  the earliest. The filter has 512 one-bit entries indexed by a hash of ASID,
-  window and start halfword, and is cleared after every ``INTERVAL`` blocks
-  sent to the legacy path. With ``FILTER_EN`` clear every legacy block is a
-  build candidate.
+- A legacy block is a build candidate only when its reuse filter bit was
+  already set when it was sent to the legacy path and the check at the
+  aligner found no entry that serves it, so a block is built on its second
+  legacy fetch at the earliest. The filter has 512 one-bit entries indexed by
+  a hash of ASID, window and start halfword, and every block sent to the
+  legacy path sets its bit. The filter is cleared after every ``INTERVAL``
+  blocks sent to the legacy path. With ``FILTER_EN`` clear every legacy
+  block that no entry serves is a build candidate.
 - A block with an exception micro-op, a breakpoint, or more micro-ops than
   fit in three lines is never built.
 
@@ -948,9 +1009,13 @@ Counters
 
 ``CNT_UOC_LOOKUPS`` counts blocks whose tags were matched to choose their
 path, and ``CNT_UOC_HITS`` those that hit and went to the micro-op cache.
-``CNT_UOC_BUILDS`` counts entries that became valid. ``CNT_UOC_ABORTS``
-counts builds that captured a block and did not make an entry, a dropped
-duplicate included. ``CNT_IC_DATA_READS`` counts instruction cache data
+``CNT_UOC_BUILDS`` counts entries that became valid, replacements included.
+``CNT_UOC_ABORTS`` counts builds that captured a block and did not make an
+entry, a block dropped in the write slot because an entry now serves it
+included. ``CNT_UOC_NO_CUT`` counts legacy blocks kept out of the build
+buffer because an entry with their key ends later and has no cut at their
+end. ``CNT_UOC_LINES`` counts lines read for served blocks, from the banks
+or the line buffer, and ``CNT_UOC_BANK_READS`` only those read from a bank. ``CNT_IC_DATA_READS`` counts instruction cache data
 bank reads made for fetches. A pair of blocks in one window is one read, and
 a pair in two banks is two. ``STATUS`` [0] is set while the path controller
 is in stream mode.

@@ -27,6 +27,9 @@
 #define TK_REG_CNT_WDOG_TRIPS       0x0D8u
 #define TK_REG_CNT_GATED_CYCLES     0x0E0u
 #define TK_REG_CNT_CYCLES           0x0E8u
+#define TK_REG_CNT_UOC_LINES        0x0F0u
+#define TK_REG_CNT_UOC_BANK_READS   0x0F8u
+#define TK_REG_CNT_UOC_NO_CUT       0x100u
 
 #define TK_BKPT_COUNT               4u
 

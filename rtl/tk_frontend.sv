@@ -146,6 +146,9 @@ module tk_frontend
   logic slot_grant;
   logic uoc_built;
   logic uoc_aborted;
+  logic [1:0] uoc_lines;
+  logic [1:0] uoc_bank_reads;
+  logic [1:0] uoc_no_cut;
 
   // PATH STATUS
   logic stream_mode;
@@ -528,7 +531,10 @@ module tk_frontend
       .sfence_asid_i     (sfence_asid_i),
       .bkpt_write_i      (bkpt_write),
       .built_o           (uoc_built),
-      .aborted_o         (uoc_aborted)
+      .aborted_o         (uoc_aborted),
+      .lines_read_o      (uoc_lines),
+      .bank_reads_o      (uoc_bank_reads),
+      .no_cut_o          (uoc_no_cut)
   );
 
   tk_uop_queue #(
@@ -594,6 +600,9 @@ module tk_frontend
     events.uoc_hits = uoc_hits;
     events.uoc_build = uoc_built;
     events.uoc_abort = uoc_aborted;
+    events.uoc_lines = uoc_lines;
+    events.uoc_bank_reads = uoc_bank_reads;
+    events.uoc_no_cut = uoc_no_cut;
     events.wdog_trip = wdog_trip;
     events.gated = gated;
   end
@@ -711,8 +720,11 @@ module tk_frontend
     end else begin
       if (|read_valid) begin
         carry_watch_ptr_q <= read_valid[1] ? lookup_info[1].ptr : lookup_info[0].ptr;
-        carry_watch_evicted_q <= read_valid[1] ? notice_names(lookup_info[1].ptr) :
-            notice_names(lookup_info[0].ptr);
+        carry_watch_evicted_q <= read_valid[1] ? notice_names(
+            lookup_info[1].ptr
+        ) : notice_names(
+            lookup_info[0].ptr
+        );
       end else begin
         carry_watch_evicted_q <= carry_watch_now;
       end
@@ -728,10 +740,10 @@ module tk_frontend
   assign commit_watch = u_uop_cache.u_build.commit_o && u_uop_cache.u_build.commit_ok_i &&
       u_uop_cache.u_build.prev_valid_q;
 
-  `TK_ASSERT(stale_carry_never_built_a, commit_watch |->
-             !carry_watch_row_q[u_uop_cache.u_build.seq_q[FTQ_INDEX_W-1:0]])
-  `TK_COVER(stale_carry_sent_c, legacy_valid[0] && legacy[0].uoc_carry && !read_valid[0] &&
-            carry_watch_now)
+  `TK_ASSERT(stale_carry_never_built_a,
+             commit_watch |-> !carry_watch_row_q[u_uop_cache.u_build.seq_q[FTQ_INDEX_W-1:0]])
+  `TK_COVER(stale_carry_sent_c,
+            legacy_valid[0] && legacy[0].uoc_carry && !read_valid[0] && carry_watch_now)
   `TK_COVER(carry_hit_c, |carry_watch_hit)
 `endif
 

@@ -491,6 +491,9 @@ package tk_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_CNT_WDOG_TRIPS = 12'h0D8;
   localparam logic [REG_ADDR_W-1:0] REG_CNT_GATED_CYCLES = 12'h0E0;
   localparam logic [REG_ADDR_W-1:0] REG_CNT_CYCLES = 12'h0E8;
+  localparam logic [REG_ADDR_W-1:0] REG_CNT_UOC_LINES = 12'h0F0;
+  localparam logic [REG_ADDR_W-1:0] REG_CNT_UOC_BANK_READS = 12'h0F8;
+  localparam logic [REG_ADDR_W-1:0] REG_CNT_UOC_NO_CUT = 12'h100;
 
   // Register defaults
   localparam logic [7:0] SLEEP_AFTER_DEFAULT = 8'd16;
@@ -527,6 +530,9 @@ package tk_pkg;
     logic [1:0] uoc_hits;
     logic uoc_build;
     logic uoc_abort;
+    logic [1:0] uoc_lines;  // lines read for served blocks, 0 to 2
+    logic [1:0] uoc_bank_reads;  // of those, lines read from a bank
+    logic [1:0] uoc_no_cut;  // legacy blocks kept from the build by a longer entry
     logic parity_error;
     logic snoop_hit;
     logic resync;

@@ -80,7 +80,7 @@ module tk_regs
   localparam addr_t BKPT_REG[BKPT_COUNT] = '{REG_BKPT0, REG_BKPT1, REG_BKPT2, REG_BKPT3};
 
   // COUNTERS
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     CNT_UOPS_UOC,
     CNT_UOPS_LEGACY,
     CNT_INSTS,
@@ -94,10 +94,13 @@ module tk_regs
     CNT_RESYNCS,
     CNT_WDOG_TRIPS,
     CNT_GATED_CYCLES,
-    CNT_CYCLES
+    CNT_CYCLES,
+    CNT_UOC_LINES,
+    CNT_UOC_BANK_READS,
+    CNT_UOC_NO_CUT
   } counter_e;
 
-  localparam int unsigned COUNTERS = int'(CNT_CYCLES) + 1;
+  localparam int unsigned COUNTERS = int'(CNT_UOC_NO_CUT) + 1;
 
   localparam addr_t COUNTER_REG[COUNTERS] = '{
       REG_CNT_UOPS_UOC,
@@ -113,7 +116,10 @@ module tk_regs
       REG_CNT_RESYNCS,
       REG_CNT_WDOG_TRIPS,
       REG_CNT_GATED_CYCLES,
-      REG_CNT_CYCLES
+      REG_CNT_CYCLES,
+      REG_CNT_UOC_LINES,
+      REG_CNT_UOC_BANK_READS,
+      REG_CNT_UOC_NO_CUT
   };
 
   data_t      counter_q[COUNTERS];
@@ -132,20 +138,23 @@ module tk_regs
   end
 
   always_comb begin
-    increment[CNT_UOPS_UOC]      = increment_t'(events_q.uops_uoc);
-    increment[CNT_UOPS_LEGACY]   = increment_t'(events_q.uops_legacy);
-    increment[CNT_INSTS]         = events_q.insts;
-    increment[CNT_IC_DATA_READS] = increment_t'(events_q.ic_data_read);
-    increment[CNT_UOC_LOOKUPS]   = increment_t'(events_q.uoc_lookups);
-    increment[CNT_UOC_HITS]      = increment_t'(events_q.uoc_hits);
-    increment[CNT_UOC_BUILDS]    = increment_t'(events_q.uoc_build);
-    increment[CNT_UOC_ABORTS]    = increment_t'(events_q.uoc_abort);
-    increment[CNT_PARITY_ERRORS] = increment_t'(events_q.parity_error);
-    increment[CNT_SNOOP_HITS]    = increment_t'(events_q.snoop_hit);
-    increment[CNT_RESYNCS]       = increment_t'(events_q.resync);
-    increment[CNT_WDOG_TRIPS]    = increment_t'(events_q.wdog_trip);
-    increment[CNT_GATED_CYCLES]  = increment_t'(events_q.gated);
-    increment[CNT_CYCLES]        = increment_t'(1'b1);
+    increment[CNT_UOPS_UOC]       = increment_t'(events_q.uops_uoc);
+    increment[CNT_UOPS_LEGACY]    = increment_t'(events_q.uops_legacy);
+    increment[CNT_INSTS]          = events_q.insts;
+    increment[CNT_IC_DATA_READS]  = increment_t'(events_q.ic_data_read);
+    increment[CNT_UOC_LOOKUPS]    = increment_t'(events_q.uoc_lookups);
+    increment[CNT_UOC_HITS]       = increment_t'(events_q.uoc_hits);
+    increment[CNT_UOC_BUILDS]     = increment_t'(events_q.uoc_build);
+    increment[CNT_UOC_ABORTS]     = increment_t'(events_q.uoc_abort);
+    increment[CNT_PARITY_ERRORS]  = increment_t'(events_q.parity_error);
+    increment[CNT_SNOOP_HITS]     = increment_t'(events_q.snoop_hit);
+    increment[CNT_RESYNCS]        = increment_t'(events_q.resync);
+    increment[CNT_WDOG_TRIPS]     = increment_t'(events_q.wdog_trip);
+    increment[CNT_GATED_CYCLES]   = increment_t'(events_q.gated);
+    increment[CNT_CYCLES]         = increment_t'(1'b1);
+    increment[CNT_UOC_LINES]      = increment_t'(events_q.uoc_lines);
+    increment[CNT_UOC_BANK_READS] = increment_t'(events_q.uoc_bank_reads);
+    increment[CNT_UOC_NO_CUT]     = increment_t'(events_q.uoc_no_cut);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

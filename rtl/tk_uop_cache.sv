@@ -69,7 +69,10 @@ module tk_uop_cache
 
     // EVENTS
     output logic built_o,
-    output logic aborted_o
+    output logic aborted_o,
+    output logic [1:0] lines_read_o,  // lines read for served blocks
+    output logic [1:0] bank_reads_o,  // of those, lines read from a bank
+    output logic [1:0] no_cut_o  // legacy blocks kept from the build by a longer entry
 );
 
   // PINNED READS
@@ -246,12 +249,17 @@ module tk_uop_cache
       .wr_way_i        (wr_way),
       .wr_line_i       (wr_line),
       .wr_ready_o      (wr_ready),
+      .lines_read_o    (lines_read_o),
+      .bank_reads_o    (bank_reads_o),
       .pack_valid_o    (pack_valid_o),
       .pack_uop_valid_o(pack_uop_valid_o),
       .pack_uop_o      (pack_uop_o),
       .pack_done_o     (pack_done_o),
       .pack_ready_i    (pack_ready_i)
   );
+
+  // Entries are served whole, so no block ends short of a longer entry.
+  assign no_cut_o = '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

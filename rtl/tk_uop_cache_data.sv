@@ -26,6 +26,10 @@ module tk_uop_cache_data
     input  uc_line_t wr_line_i,
     output logic     wr_ready_o,  // the line is written this cycle
 
+    // LINE READ EVENTS
+    output logic [1:0] lines_read_o,  // lines read for requests this cycle
+    output logic [1:0] bank_reads_o,  // of those, lines read from a bank
+
     // PACKER GROUPS (U4), as at tk_uop_cache
     output logic                     pack_valid_o,
     output logic [DELIVER_WIDTH-1:0] pack_uop_valid_o,
@@ -232,6 +236,10 @@ module tk_uop_cache_data
       .test_en_i(1'b0),
       .clk_o    (bank_clk)
   );
+
+  // Every line is read from its bank.
+  assign lines_read_o = 2'(issue_first) + 2'(issue_second);
+  assign bank_reads_o = lines_read_o;
 
   // BANK ACCESS
   logic [BANKS-1:0]             bank_write;

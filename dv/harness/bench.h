@@ -64,6 +64,10 @@ constexpr uint16_t kResyncs = 0x0d0;
 constexpr uint16_t kWdogTrips = 0x0d8;
 constexpr uint16_t kGatedCycles = 0x0e0;
 constexpr uint16_t kCycles = 0x0e8;
+constexpr uint16_t kUocLines = 0x0f0;
+constexpr uint16_t kUocBankReads = 0x0f8;
+constexpr uint16_t kUocNoCut = 0x100;
+constexpr uint16_t kLastCounter = kUocNoCut;
 constexpr uint64_t kBkptEnable = uint64_t(1) << 63;
 constexpr uint64_t kBkptAddressMask = ((uint64_t(1) << 39) - 1) & ~uint64_t(1);
 }  // namespace reg

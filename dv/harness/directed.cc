@@ -1162,7 +1162,7 @@ void reg_access(Bench& bench) {
     if (r.address == reg::kStatus && (value & ~uint64_t(7)))
       bench.fail("STATUS reserved bits read " + hex(value));
   }
-  for (uint16_t address = reg::kUopsUoc; address <= reg::kCycles; address += 8) {
+  for (uint16_t address = reg::kUopsUoc; address <= reg::kLastCounter; address += 8) {
     uint64_t value = read(address, "counter", false);
     if (address != reg::kCycles && value != 0)
       bench.fail("counter at " + hex(address) + " reads " + hex(value) + " before any traffic");
@@ -1190,7 +1190,7 @@ void reg_access(Bench& bench) {
     if (value != pattern) bench.fail(std::string(r.name) + " reads " + hex(value) + ", wrote " + hex(pattern));
     write(r.address, r.reset, r.name, false);
   }
-  for (uint16_t address = reg::kUopsUoc; address <= reg::kCycles; address += 8) {
+  for (uint16_t address = reg::kUopsUoc; address <= reg::kLastCounter; address += 8) {
     uint64_t before = read(address, "counter", false);
     write(address, 0x1234, "counter", true);
     uint64_t after = read(address, "counter", false);
@@ -1204,7 +1204,7 @@ void reg_access(Bench& bench) {
     read(uint16_t(address), "misaligned", true);
     write(uint16_t(address), ~uint64_t(0), "misaligned", true);
   }
-  for (uint16_t address : {0x050, 0x058, 0x060, 0x078, 0x0f0, 0x0f8, 0x100, 0x800, 0xff8}) {
+  for (uint16_t address : {0x050, 0x058, 0x060, 0x078, 0x108, 0x110, 0x1f8, 0x800, 0xff8}) {
     read(uint16_t(address), "unmapped", true);
     write(uint16_t(address), ~uint64_t(0), "unmapped", true);
   }

@@ -253,7 +253,8 @@ void Bench::start_finish() {
                                    reg::kUocLookups,  reg::kUocHits,      reg::kUocBuilds,
                                    reg::kUocAborts,   reg::kParityErrors, reg::kSnoopHits,
                                    reg::kResyncs,     reg::kWdogTrips,    reg::kGatedCycles,
-                                   reg::kCycles};
+                                   reg::kCycles,      reg::kUocLines,     reg::kUocBankReads,
+                                   reg::kUocNoCut};
   push_step([this] {
     for (uint16_t address : kRead)
       read_register(address, [this, address](uint64_t value, bool error) {
@@ -294,6 +295,7 @@ void Bench::check_final_registers() {
   if (value(reg::kWdogTrips) == 0) within("STATUS forced", (value(reg::kStatus) >> 2) & 1, 0, 0);
   uint64_t since_reset = final_registers_[0xfff] - reset_release_;
   within("CNT_CYCLES", value(reg::kCycles), since_reset > 2 ? since_reset - 2 : 0, since_reset + 2);
+  within("CNT_UOC_BANK_READS", value(reg::kUocBankReads), 0, value(reg::kUocLines));
   if (flips_ == 0) {
     within("CNT_PARITY_ERRORS", value(reg::kParityErrors), 0, 0);
     within("ERRINFO", value(reg::kErrinfo), 0, 0);
