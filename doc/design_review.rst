@@ -743,3 +743,251 @@ reads. With the planted mispredictions the share is 74.1% to 88.6% and the
 reduction 45.6% to 56.5%, which the wrong paths bound as shown above. We
 handed the duplicate rule to the owners of the micro-op cache and the path
 controller with these figures, and it is not built.
+
+Baseline before the prefix-hit change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These figures were measured on the RTL of commit bfc1f2f, before any change
+for prefix hits, at SEED=11 by the runs ``kernel-NAME``, ``kernel-NAME-uoc``,
+``kernel-NAME-target`` and ``kernel-NAME-target-uoc`` of ``make
+harness-runs`` (part of ``make test``). ``dv/harness/targets.sh`` prints them.
+Every run passed.
+
+The stress runs plant mispredictions as before, sending a block to a random
+halfword or ending it at one. The target runs (``--mispredict-model
+branch``) plant them as a branch predictor makes them, at a conditional
+branch, an indirect jump or a return, and the wrong path then follows the
+program's code until rename redirects (doc/test_plan.rst, "Planted
+mispredictions"). In both, 5% of the correct-path blocks are mispredicted
+(4.9% to 5.3% planted on the target runs). The share counts every micro-op
+delivered, wrong path included. Reads are instruction cache data reads per
+1,000 instructions of the program.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - share, stress
+     - reads off, on, stress
+     - fewer reads, stress
+     - share, target
+     - reads off, on, target
+     - fewer reads, target
+   * - collatz
+     - 50.8%
+     - 410.3, 237.2
+     - 42.2%
+     - 69.5%
+     - 411.7, 96.8
+     - 76.5%
+   * - compressed
+     - 77.2%
+     - 202.4, 96.8
+     - 52.2%
+     - 94.6%
+     - 217.9, 13.8
+     - 93.7%
+   * - crc32
+     - 54.2%
+     - 263.6, 192.9
+     - 26.8%
+     - 74.0%
+     - 269.0, 55.0
+     - 79.5%
+   * - fusion
+     - 79.8%
+     - 276.2, 122.5
+     - 55.7%
+     - 90.8%
+     - 266.6, 69.6
+     - 73.9%
+   * - matmul
+     - 65.4%
+     - 411.7, 219.7
+     - 46.6%
+     - 88.4%
+     - 459.0, 26.2
+     - 94.3%
+   * - memcpy
+     - 81.7%
+     - 279.5, 146.2
+     - 47.7%
+     - 90.8%
+     - 295.5, 34.0
+     - 88.5%
+   * - nops
+     - 73.6%
+     - 195.0, 100.9
+     - 48.2%
+     - 88.7%
+     - 186.2, 51.4
+     - 72.4%
+   * - saxpy
+     - 76.7%
+     - 346.5, 183.6
+     - 47.0%
+     - 91.7%
+     - 371.4, 17.4
+     - 95.3%
+   * - sort
+     - 78.6%
+     - 300.3, 153.4
+     - 48.9%
+     - 89.4%
+     - 321.1, 24.7
+     - 92.3%
+   * - strings
+     - 49.4%
+     - 285.6, 192.1
+     - 32.8%
+     - 53.2%
+     - 343.8, 91.6
+     - 73.4%
+
+Under the branch model the share target of 85% is met by seven kernels and
+missed by collatz, crc32 and strings. The read target of 80% is met by five
+and missed by collatz, crc32 (79.5%), fusion, nops and strings.
+
+The ``-uoc`` runs give every legacy micro-op a loss class, as a share of
+all micro-ops. *Wrong path* holds every legacy micro-op that rename
+discards. The other classes hold correct-path micro-ops only, with the
+meanings given at the top of this section, and *cold* joins the unprobed
+and missed cold blocks. No kernel has a barred block, so that class is left
+out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - run
+     - wrong path
+     - unprobed cached
+     - missed cached
+     - cold
+   * - collatz
+     - stress
+     - 16.9%
+     - 2.1%
+     - 25.3%
+     - 4.8%
+   * - collatz
+     - target
+     - 9.7%
+     - 0.6%
+     - 16.4%
+     - 3.7%
+   * - compressed
+     - stress
+     - 8.0%
+     - 4.6%
+     - 3.0%
+     - 7.2%
+   * - compressed
+     - target
+     - 4.5%
+     - 0.4%
+     - 0.0%
+     - 0.5%
+   * - crc32
+     - stress
+     - 14.2%
+     - 1.1%
+     - 26.5%
+     - 4.0%
+   * - crc32
+     - target
+     - 6.5%
+     - 0.7%
+     - 12.9%
+     - 5.9%
+   * - fusion
+     - stress
+     - 10.4%
+     - 3.5%
+     - 1.7%
+     - 4.5%
+   * - fusion
+     - target
+     - 8.0%
+     - 0.0%
+     - 0.0%
+     - 1.2%
+   * - matmul
+     - stress
+     - 16.6%
+     - 1.9%
+     - 7.8%
+     - 8.2%
+   * - matmul
+     - target
+     - 2.9%
+     - 1.2%
+     - 0.0%
+     - 7.5%
+   * - memcpy
+     - stress
+     - 12.5%
+     - 0.3%
+     - 2.7%
+     - 2.7%
+   * - memcpy
+     - target
+     - 3.8%
+     - 0.0%
+     - 5.4%
+     - 0.1%
+   * - nops
+     - stress
+     - 10.1%
+     - 6.2%
+     - 5.1%
+     - 5.0%
+   * - nops
+     - target
+     - 5.6%
+     - 0.0%
+     - 2.2%
+     - 3.5%
+   * - saxpy
+     - stress
+     - 15.5%
+     - 0.8%
+     - 4.0%
+     - 2.9%
+   * - saxpy
+     - target
+     - 3.6%
+     - 0.1%
+     - 4.2%
+     - 0.4%
+   * - sort
+     - stress
+     - 14.0%
+     - 0.2%
+     - 4.4%
+     - 2.9%
+   * - sort
+     - target
+     - 4.9%
+     - 0.0%
+     - 4.5%
+     - 1.2%
+   * - strings
+     - stress
+     - 13.4%
+     - 14.0%
+     - 18.5%
+     - 4.7%
+   * - strings
+     - target
+     - 5.5%
+     - 17.4%
+     - 22.0%
+     - 1.9%
+
+With wrong paths that follow the program's own code, the wrong-path class
+falls to 2.9% to 9.7% of all micro-ops, from 8.0% to 16.9% under the stress
+model. What is left on collatz, crc32 and strings is mostly cached code that
+missed or was not probed, which points at the window budget (C5, C8) and at
+the sequential blocks that legacy mode does not look up. On fusion and nops
+the wrong-path class is the largest that remains (8.0% and 5.6%).

@@ -75,6 +75,9 @@ Runs
        mispredictions, 30% rename stalls and 24-cycle L2 latency
    * - ``kernel-NAME-uoc``
      - the same runs with the micro-op cache on and the same seed
+   * - ``kernel-NAME-target``, ``kernel-NAME-target-uoc``
+     - the same pair of runs with mispredictions planted by the branch model
+       (see `Planted mispredictions`_), the second with ``--figures``
    * - ``kernel-sort-snoop``, ``kernel-fusion-snoop`` and their ``-uoc``
        forms
      - kernels with random snoops and parity upsets, cache off and on
@@ -119,12 +122,13 @@ register port, which the harness has checked against its own counts.
      - definition
      - target
    * - share
-     - ``kernel-NAME-uoc``
+     - ``kernel-NAME-uoc``, ``kernel-NAME-target-uoc``
      - CNT_UOPS_UOC over CNT_UOPS_UOC plus CNT_UOPS_LEGACY, wrong-path
        micro-ops included
      - at least 85%
    * - data reads
-     - ``kernel-NAME`` and ``kernel-NAME-uoc``
+     - ``kernel-NAME`` against ``kernel-NAME-uoc``, and
+       ``kernel-NAME-target`` against ``kernel-NAME-target-uoc``
      - CNT_IC_DATA_READS per 1,000 instructions of the program's commit
        order, cache on against cache off
      - at least 80% fewer
@@ -143,6 +147,37 @@ the miss bound covers them. Runs shorter than 32 cycles are warm-up or loop
 exits and are left out. The line also prints how many micro-ops from the
 cache the runs cover, so that a figure from a small part of the kernel can
 be seen.
+
+Planted mispredictions
+----------------------
+
+The harness plays the predictor, and ``--mispredict P`` mispredicts a share
+P of the correct-path blocks it sends. ``--mispredict-model`` chooses how.
+
+- The *stress* model (the default) ends a block early at a random halfword,
+  runs a taken block on to halfword 15, or sends it to a random target within
+  1 KiB or anywhere in the program. Its wrong paths are random blocks that
+  are taken to random targets a quarter of the time. Every run but the
+  target runs uses it, because it reaches block shapes that real code never
+  gives.
+- The *branch* model mispredicts as a branch predictor does. A conditional
+  branch goes the other way. An indirect jump or a return that ends its
+  block goes to another target that it took earlier in the commit order.
+  The wrong path then follows the code as a static predictor would, with
+  direct jumps and backward branches taken and forward branches not taken,
+  and an indirect jump sent to the target it last took before the
+  misprediction (not taken when it has none). Blocks end at window ends and
+  at taken branches, and the wrong path runs until rename redirects.
+
+Only blocks that hold a conditional branch, or end in an indirect jump or
+return with another earlier target, can be mispredicted by the branch
+model. Before the run the harness walks the whole commit order in blocks
+with nothing mispredicted and counts the share E of such blocks. Each of
+them is then mispredicted with probability min(1, P / E), so that P of all
+correct-path blocks are mispredicted. The run prints a ``MISPREDICT`` line
+with the share actually planted, which differs from P by the draw and
+because rename's redirects start some blocks mid-window. A conditional
+branch whose target is the next instruction is never chosen.
 
 Parameter builds
 ----------------

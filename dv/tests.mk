@@ -72,6 +72,17 @@ $(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,kernel-$(loop),\
 $(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,kernel-$(loop)-uoc,\
 	$(call kernel_inputs,$(loop)) $(KERNEL_UOC_FLAGS) --figures,$(call kernel_files,$(loop)))))
 
+# The target runs plant mispredictions as a branch predictor makes them, at
+# conditional branches, indirect jumps and returns, with wrong paths that
+# follow the program's own code. They measure the figures that the
+# requirements' targets speak of, while the runs above stress the front end
+# with wrong paths anywhere in the program.
+KERNEL_TARGET_FLAGS := --mispredict-model branch
+$(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,kernel-$(loop)-target,\
+	$(call kernel_inputs,$(loop)) $(KERNEL_FLAGS) $(KERNEL_TARGET_FLAGS),$(call kernel_files,$(loop)))))
+$(foreach loop,$(SW_LOOPS),$(eval $(call harness_run,kernel-$(loop)-target-uoc,\
+	$(call kernel_inputs,$(loop)) $(KERNEL_UOC_FLAGS) $(KERNEL_TARGET_FLAGS) --figures,$(call kernel_files,$(loop)))))
+
 $(foreach loop,sort fusion,$(eval $(call harness_run,kernel-$(loop)-snoop,\
 	$(call kernel_inputs,$(loop)) $(KERNEL_FLAGS) $(SNOOP_FLAGS),$(call kernel_files,$(loop)))))
 $(foreach loop,sort fusion,$(eval $(call harness_run,kernel-$(loop)-snoop-uoc,\

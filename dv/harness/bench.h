@@ -18,12 +18,19 @@
 
 namespace harness {
 
+// How a planted misprediction is made. The stress model sends a block to a
+// random halfword or ends it at one. The branch model mispredicts a
+// conditional branch, an indirect jump or a return, and the wrong path then
+// follows the code.
+enum class MispredictModel { kStress, kBranch };
+
 struct Options {
   std::string elf;
   std::string commits;
   std::string test;
   bool uoc = true;
   double mispredict = 0;
+  MispredictModel mispredict_model = MispredictModel::kStress;
   unsigned l2_latency = 20;
   double rename_stall = 0;
   uint64_t seed = 1;
@@ -92,6 +99,14 @@ struct Block {
   bool carry = false;       // sequential with a straddler from the block before
   bool bkpt_armed = false;  // an armed address lies in [start - 2, end]
   int path = -1;            // path of its first micro-op taken
+};
+
+// An instruction of a correct-path block, by commit index and halfwords in
+// its window (first is -1 for a straddler carried in).
+struct Span {
+  size_t index;
+  int first;
+  int last;
 };
 
 // Micro-op cache key of a block: window, context, start, end and carry-in.
@@ -291,7 +306,17 @@ class Bench {
   void restart_wrong(uint64_t pc);
   void fill_predictor();
   Block next_block();
-  Block correct_block(size_t& commit, uint64_t& start, bool plant);
+  Block correct_block(size_t& commit, uint64_t& start, bool plant, std::vector<Span>* spans_out = nullptr);
+  void prepare_branch_model();
+  struct BranchPoint {
+    size_t span = 0;
+    Flow flow;
+    std::vector<uint64_t> targets;  // other targets of an indirect jump
+  };
+  std::vector<BranchPoint> branch_points(const Block& block, const std::vector<Span>& spans) const;
+  void plant_branch(Block& block, const std::vector<Span>& spans);
+  Block predicted_wrong_block();
+  uint32_t code_at(const Context& context, uint64_t va) const;
   uint64_t wrong_target(uint64_t near, uint64_t avoid_a, uint64_t avoid_b);
   void take_block(Block block);
 
@@ -341,6 +366,17 @@ class Bench {
   Context predict_context_;
   std::deque<Block> offered_;
   uint64_t exec_low_ = 0, exec_high_ = 0;
+
+  // branch model of planted mispredictions
+  bool branch_ready_ = false;
+  IndirectTargets indirect_;
+  double branch_draw_ = 0;         // probability among blocks that can be mispredicted
+  double branch_eligible_ = 0;     // share of such blocks in the whole trace
+  uint64_t branch_blocks_ = 0, branch_planted_ = 0;
+  bool branch_resume_ = false;     // the planted block set where its wrong path goes on
+  uint64_t branch_start_ = 0, branch_first_ = 0;
+  uint64_t wrong_first_ = 0;       // first instruction of the next wrong-path block
+  size_t wrong_commit_ = 0;        // indirect jumps go where they last went before this commit
 
   // FTQ mirror
   std::deque<Block> live_;

@@ -12,15 +12,22 @@ namespace {
 constexpr uint64_t kHitRunCycles = 32;
 constexpr unsigned kTopBlocks = 8;
 
+std::string format_share(uint64_t part, uint64_t total) {
+  char text[16];
+  std::snprintf(text, sizeof text, "%.1f%%", total ? 100.0 * double(part) / double(total) : 0.0);
+  return text;
+}
+
 const char* const kSourceNames[] = {"barred", "unprobed-cached", "unprobed-cold", "missed-cached",
                                     "missed-cold"};
+const char* const kLossNames[] = {"wrong path", "unprobed cached", "missed cached", "cold", "barred"};
 const char* const kBreakNames[] = {"legacy", "redirect", "resync"};
 
 }  // namespace
 
 Figures::Figures(Bench& bench) : bench_(bench) {
   bench_.on_taken = [this](const Block& block) { taken(block); };
-  bench_.on_uop = [this](const ModelUop&, const Block& block, bool) { uop(block); };
+  bench_.on_uop = [this](const ModelUop&, const Block& block, bool correct) { uop(block, correct); };
   bench_.on_cycle = [this]() { cycle(); };
 }
 
@@ -44,7 +51,7 @@ void Figures::taken(const Block& block) {
   last_flushes_ = flushes;
 }
 
-void Figures::uop(const Block& block) {
+void Figures::uop(const Block& block, bool correct) {
   auto found = blocks_.find(block.uid);
   if (found == blocks_.end()) return;
   Seen& seen = found->second;
@@ -76,6 +83,16 @@ void Figures::uop(const Block& block) {
     source_uops_[seen.source]++;
     legacy_blocks_[{block.start_pc, seen.source}]++;
     if (!seen.correct) source_wrong_uops_[seen.source]++;
+    int loss = kLossCold;
+    if (!correct)
+      loss = kLossWrong;
+    else if (seen.source == kBarred)
+      loss = kLossBarred;
+    else if (seen.source == kUnprobedCached)
+      loss = kLossUnprobedCached;
+    else if (seen.source == kMissedCached)
+      loss = kLossMissedCached;
+    loss_uops_[loss]++;
     if (cycle_source_ < 0) {
       cycle_source_ = seen.source;
       cycle_start_pc_ = block.start_pc;
@@ -150,6 +167,12 @@ void Figures::print(const std::string& name) {
                 name.c_str(), kSourceNames[source], source_uops_[source],
                 total ? 100.0 * double(source_uops_[source]) / double(total) : 0.0, source_blocks_[source],
                 source_wrong_uops_[source]);
+
+  std::string losses;
+  for (int loss = 0; loss < kLosses; loss++)
+    losses += std::string(loss ? ", " : " ") + kLossNames[loss] + " " + std::to_string(loss_uops_[loss]) + " (" +
+              format_share(loss_uops_[loss], total) + ")";
+  std::printf("FIGURES %s legacy micro-ops by loss:%s\n", name.c_str(), losses.c_str());
 
   std::string lengths;
   for (const auto& [bucket, count] : run_lengths_)

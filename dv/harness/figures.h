@@ -20,6 +20,9 @@ class Figures {
     kMissedCold,      // looked up and missed, key never hit
     kSources
   };
+  // Loss classes of the legacy micro-ops. Wrong-path micro-ops form a class
+  // of their own, and the cold class joins unprobed and missed cold blocks.
+  enum Loss { kLossWrong, kLossUnprobedCached, kLossMissedCached, kLossCold, kLossBarred, kLosses };
   enum Break { kBreakLegacy, kBreakRedirect, kBreakResync, kBreaks };
   static constexpr int kUnseen = -2;
   static constexpr int kFromCache = -1;
@@ -35,7 +38,7 @@ class Figures {
   };
 
   void taken(const Block& block);
-  void uop(const Block& block);
+  void uop(const Block& block, bool correct);
   void cycle();
   void close_run(int why, int source);
 
@@ -50,6 +53,7 @@ class Figures {
   uint64_t source_uops_[kSources] = {};
   uint64_t source_blocks_[kSources] = {};
   uint64_t source_wrong_uops_[kSources] = {};
+  uint64_t loss_uops_[kLosses] = {};
   uint64_t cache_uops_ = 0;
   uint64_t empty_blocks_ = 0;
   uint64_t blocks_taken_[2] = {};  // wrong path, correct path

@@ -13,6 +13,7 @@ namespace {
 void usage() {
   std::fprintf(stderr,
                "usage: tk_harness --elf FILE --commits FILE [--uoc on|off] [--mispredict P]\n"
+               "                  [--mispredict-model stress|branch]\n"
                "                  [--l2-latency N] [--rename-stall P] [--seed N] [--snoop-rate P]\n"
                "                  [--fence-i] [--parity-inject P] [--max-cycles N] [--legacy-ipc]\n"
                "                  [--uoc-rate] [--figures]\n"
@@ -69,6 +70,14 @@ int main(int argc, char** argv) {
       options.uoc = mode == "on";
     } else if (arg == "--mispredict") {
       probability(options.mispredict);
+    } else if (arg == "--mispredict-model") {
+      std::string model = value();
+      if (model != "stress" && model != "branch") {
+        std::fprintf(stderr, "--mispredict-model takes stress or branch\n");
+        return 2;
+      }
+      options.mispredict_model =
+          model == "branch" ? harness::MispredictModel::kBranch : harness::MispredictModel::kStress;
     } else if (arg == "--rename-stall") {
       probability(options.rename_stall);
     } else if (arg == "--snoop-rate") {

@@ -8,12 +8,6 @@ namespace {
 
 constexpr uint64_t kVaMask = (uint64_t(1) << 39) - 1;
 
-struct Span {
-  size_t index;
-  int first;  // halfword in the window, -1 for the carried straddler
-  int last;
-};
-
 }  // namespace
 
 // PREDICTOR
@@ -33,6 +27,8 @@ void Bench::restart_wrong(uint64_t pc) {
   offered_.clear();
   mode_ = restart_mode_ = Mode::kWrong;
   wrong_pc_ = restart_pc_ = pc & kVaMask & ~uint64_t(1);
+  wrong_first_ = wrong_pc_;
+  wrong_commit_ = commit_;
   predict_context_ = context_now_;
 }
 
@@ -61,7 +57,7 @@ uint64_t Bench::wrong_target(uint64_t near, uint64_t avoid_a, uint64_t avoid_b) 
 
 // Walks the trace from commit and start. Returns the block the correct path
 // takes and leaves commit and start at the next one.
-Block Bench::correct_block(size_t& commit, uint64_t& start, bool plant) {
+Block Bench::correct_block(size_t& commit, uint64_t& start, bool plant, std::vector<Span>* spans_out) {
   Block block;
   uint64_t window = start >> 5;
   uint64_t base = window << 5;
@@ -135,8 +131,13 @@ Block Bench::correct_block(size_t& commit, uint64_t& start, bool plant) {
     }
     i++;
   }
+  if (spans_out) *spans_out = spans;
 
   // PLANTED MISPREDICTIONS
+  if (plant && options.mispredict > 0 && options.mispredict_model == MispredictModel::kBranch) {
+    plant_branch(block, spans);
+    return block;
+  }
   if (!plant || options.mispredict <= 0 || !random.chance(options.mispredict)) return block;
   int low = int((block.start_pc >> 1) & 15);
   int high = block.taken ? int(block.end_hw) - 1 : 15;
@@ -197,6 +198,13 @@ Block Bench::next_block() {
     } else if (block.leaves) {
       mode_ = Mode::kWrong;
       wrong_pc_ = block.taken ? block.next_pc : ((block.start_pc >> 5) + 1) << 5;
+      wrong_first_ = wrong_pc_;
+      wrong_commit_ = block.cend;
+      if (branch_resume_) {
+        wrong_pc_ = branch_start_;
+        wrong_first_ = branch_first_;
+        branch_resume_ = false;
+      }
     } else if (commit >= trace.size()) {
       mode_ = Mode::kIdle;
     } else {
@@ -206,6 +214,8 @@ Block Bench::next_block() {
     return block;
   }
 
+  if (options.mispredict_model == MispredictModel::kBranch && !wrong_path_target)
+    return predicted_wrong_block();
   Block block;
   block.context = predict_context_;
   block.kind = "wrong path";
@@ -221,6 +231,131 @@ Block Bench::next_block() {
     block.end_hw = 15;
     wrong_pc_ = (base + 32) & kVaMask;
   }
+  return block;
+}
+
+// BRANCH MODEL
+// A block can be mispredicted at a conditional branch (other than one to
+// the next instruction), or at an indirect jump or return that ends it and
+// took another target earlier in the trace. Only such blocks are drawn, with
+// a probability of the rate over their share of the blocks of a walk of
+// the whole trace, so that the rate stays a share of every block.
+uint32_t Bench::code_at(const Context& context, uint64_t va) const {
+  auto halfword = [&](uint64_t at) -> uint32_t {
+    Translation result = translate(context, (at & kVaMask) >> 12);
+    if (result.fault) return 0;
+    return memory.halfword((result.ppn << 12) | (at & 0xfff));
+  };
+  uint32_t low = halfword(va);
+  if (tk::instruction_length(low) == 2) return low;
+  return low | halfword(va + 2) << 16;
+}
+
+std::vector<Bench::BranchPoint> Bench::branch_points(const Block& block, const std::vector<Span>& spans) const {
+  std::vector<BranchPoint> points;
+  for (size_t k = 0; k < spans.size(); k++) {
+    uint64_t pc = trace.pc[spans[k].index];
+    BranchPoint point;
+    point.span = k;
+    point.flow = flow_of(code_at(block.context, pc), pc);
+    if (point.flow.kind == Flow::kBranch && point.flow.target != pc + trace.length[spans[k].index]) {
+      points.push_back(point);
+    } else if (point.flow.kind == Flow::kIndirect && k + 1 == spans.size() && block.taken) {
+      point.targets = indirect_.earlier(pc, spans[k].index, block.next_pc);
+      if (!point.targets.empty()) points.push_back(point);
+    }
+  }
+  return points;
+}
+
+void Bench::prepare_branch_model() {
+  branch_ready_ = true;
+  indirect_.build(trace, [this](uint64_t va) { return code_at(trace.initial, va); });
+  Context saved = predict_context_;
+  predict_context_ = trace.initial;
+  uint64_t blocks = 0, eligible = 0;
+  size_t commit = 0;
+  uint64_t start = trace.pc.empty() ? 0 : trace.pc[0];
+  while (commit < trace.size()) {
+    size_t before = commit;
+    std::vector<Span> spans;
+    Block block = correct_block(commit, start, false, &spans);
+    blocks++;
+    if (!branch_points(block, spans).empty()) eligible++;
+    if (block.leaves) {
+      commit = block.cend;
+      if (commit >= trace.size()) break;
+      start = trace.pc[commit];
+    }
+    if (commit == before && start == block.start_pc) break;
+  }
+  predict_context_ = saved;
+  branch_eligible_ = blocks ? double(eligible) / double(blocks) : 0;
+  branch_draw_ = eligible ? std::min(1.0, options.mispredict / branch_eligible_) : 0;
+}
+
+void Bench::plant_branch(Block& block, const std::vector<Span>& spans) {
+  if (!branch_ready_) prepare_branch_model();
+  branch_blocks_++;
+  std::vector<BranchPoint> points = branch_points(block, spans);
+  if (points.empty() || !random.chance(branch_draw_)) return;
+  branch_planted_++;
+  const BranchPoint& point = points[random.range(0, points.size() - 1)];
+  const Span& span = spans[point.span];
+  uint64_t pc = trace.pc[span.index];
+  uint64_t base = block.start_pc & ~uint64_t(31);
+  block.leaves = true;
+  branch_resume_ = true;
+
+  if (point.flow.kind == Flow::kIndirect) {
+    block.kind = "indirect jump to an earlier target";
+    block.next_pc = point.targets[random.range(0, point.targets.size() - 1)];
+    branch_start_ = branch_first_ = block.next_pc;
+    return;
+  }
+  if (point.span + 1 == spans.size() && block.taken) {
+    // The branch falls through, and the block runs on as predicted.
+    block.kind = "taken branch predicted not taken";
+    uint64_t start = block.start_pc;
+    uint64_t first = pc + trace.length[span.index];
+    block.taken = false;
+    block.end_hw = 15;
+    if (first == base + 32) {
+      branch_start_ = branch_first_ = first;
+      return;
+    }
+    PredictedBlock rest = predict_block(
+        start, first, [this](uint64_t va) { return code_at(predict_context_, va); },
+        [this, &block](uint64_t at, uint64_t& target) { return indirect_.last(at, block.cend, target); });
+    block.end_hw = rest.end_hw;
+    block.taken = rest.taken;
+    block.next_pc = rest.next_pc;
+    branch_start_ = start & kVaMask;
+    branch_first_ = first & kVaMask;
+    return;
+  }
+  block.kind = "branch predicted taken";
+  block.end_hw = unsigned(span.last);
+  block.taken = true;
+  block.next_pc = point.flow.target;
+  block.cend = span.index + 1;
+  branch_start_ = branch_first_ = block.next_pc;
+}
+
+Block Bench::predicted_wrong_block() {
+  uint64_t start = wrong_pc_, first = wrong_first_;
+  PredictedBlock cut = predict_block(
+      start, first, [this](uint64_t va) { return code_at(predict_context_, va); },
+      [this](uint64_t at, uint64_t& target) { return indirect_.last(at, wrong_commit_, target); });
+  Block block;
+  block.context = predict_context_;
+  block.kind = "predicted wrong path";
+  block.start_pc = cut.start_pc;
+  block.end_hw = cut.end_hw;
+  block.taken = cut.taken;
+  block.next_pc = cut.next_pc;
+  wrong_pc_ = start & kVaMask;
+  wrong_first_ = first & kVaMask;
   return block;
 }
 

@@ -411,6 +411,13 @@ void Bench::summary() {
       " snoops, %" PRIu64 " upsets, %" PRIu64 " L2 requests, %" PRIu64 " ITLB lookups\n",
       name.c_str(), trace.size(), uops_taken_[0] + uops_taken_[1], uops_discarded_, cycles, ipc,
       blocks_taken_, redirects_, resyncs_, snoops_, flips_, l2_request_total_, itlb_lookups_);
+  if (options.mispredict_model == MispredictModel::kBranch)
+    std::printf("MISPREDICT %s branch model: %" PRIu64 " of %" PRIu64
+                " correct-path blocks planted (%.2f%%), drawn at %.3f among the %.1f%% of blocks that can be"
+                " mispredicted\n",
+                name.c_str(), branch_planted_, branch_blocks_,
+                branch_blocks_ ? 100.0 * double(branch_planted_) / double(branch_blocks_) : 0.0, branch_draw_,
+                100.0 * branch_eligible_);
   if (options.legacy_ipc)
     std::printf("IPC %s %.2f target 3.60 %s\n", name.c_str(), ipc, ipc >= 3.6 ? "met" : "missed");
   print_measurements();

@@ -18,30 +18,40 @@ for kernel in "$@"; do
 done
 
 # MICRO-OP CACHE
-for kernel in "$@"; do
-  share=$(grep -h '^SHARE ' "$runs/kernel-$kernel-uoc.log" 2>/dev/null)
+# Share and reads of one pair of kernel runs. The stress runs have no
+# suffix, and the target runs plant mispredictions as a branch predictor.
+cache_figures() {
+  local kernel=$1 suffix=$2 label=$3
+  local off_run=kernel-$kernel$suffix on_run=kernel-$kernel$suffix-uoc
+  local share off on
+  share=$(grep -h '^SHARE ' "$runs/$on_run.log" 2>/dev/null)
   if [[ -n $share ]]; then
-    echo "$share"
-    [[ $share != *missed ]] || missed+=("share:$kernel")
+    echo "${share/#SHARE $kernel /SHARE $kernel$label }"
+    [[ $share != *missed ]] || missed+=("share$suffix:$kernel")
   else
-    echo "SHARE $kernel not measured (kernel-$kernel-uoc gave no figure)"
+    echo "SHARE $kernel$label not measured ($on_run gave no figure)"
   fi
 
   # Reads per 1,000 instructions of the program, same seed and flags
-  off=$(awk '/^ICREADS .* uoc off / { print $5 }' "$runs/kernel-$kernel.log" 2>/dev/null)
-  on=$(awk '/^ICREADS .* uoc on / { print $5 }' "$runs/kernel-$kernel-uoc.log" 2>/dev/null)
+  off=$(awk '/^ICREADS .* uoc off / { print $5 }' "$runs/$off_run.log" 2>/dev/null)
+  on=$(awk '/^ICREADS .* uoc on / { print $5 }' "$runs/$on_run.log" 2>/dev/null)
   if [[ -n $off && -n $on ]]; then
-    awk -v kernel="$kernel" -v off="$off" -v on="$on" 'BEGIN {
+    awk -v kernel="$kernel$label" -v off="$off" -v on="$on" 'BEGIN {
       fewer = off > 0 ? 100 * (1 - on / off) : 0
-      printf "ICREADS %s %.0f%% fewer instruction cache data reads per 1000 instructions (%.2f on, %.2f off), target 80%% %s\n",
+      printf "ICREADS %s %.1f%% fewer instruction cache data reads per 1000 instructions (%.2f on, %.2f off), target 80%% %s\n",
         kernel, fewer, on, off, (fewer >= 80 ? "met" : "missed")
     }'
     if awk -v off="$off" -v on="$on" 'BEGIN { exit !(off <= 0 || 100 * (1 - on / off) < 80) }'; then
-      missed+=("ic-reads:$kernel")
+      missed+=("ic-reads$suffix:$kernel")
     fi
   else
-    echo "ICREADS $kernel not measured (kernel-$kernel or kernel-$kernel-uoc gave no figure)"
+    echo "ICREADS $kernel$label not measured ($off_run or $on_run gave no figure)"
   fi
+}
+
+for kernel in "$@"; do
+  cache_figures "$kernel" "" ""
+  cache_figures "$kernel" -target " (branch model)"
 
   upc=$(grep -h '^UPC ' "$runs/upc-$kernel.log" 2>/dev/null)
   if [[ -n $upc ]]; then
@@ -54,10 +64,10 @@ done
 
 # Breakdown of legacy micro-ops and hit runs, from runs made with --figures
 for kernel in "$@"; do
-  for log in "$runs/kernel-$kernel-uoc.log" "$runs/upc-$kernel.log"; do
+  for log in "$runs/kernel-$kernel-uoc.log" "$runs/kernel-$kernel-target-uoc.log" "$runs/upc-$kernel.log"; do
     [[ -f $log ]] || continue
-    grep -h '^FIGURES .* legacy [a-z-]* .* micro-ops\|^FIGURES .* hit runs ended by [a-z]*:' "$log" |
-      sed "s/^FIGURES $kernel /FIGURES $(basename "$log" .log) /"
+    grep -h '^MISPREDICT \|^FIGURES .* legacy [a-z-]* .* micro-ops\|^FIGURES .* legacy micro-ops by loss:\|^FIGURES .* hit runs ended by [a-z]*:' "$log" |
+      sed "s/^\(FIGURES\|MISPREDICT\) $kernel /\1 $(basename "$log" .log) /"
   done
 done
 

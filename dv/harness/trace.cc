@@ -1,5 +1,6 @@
 #include "trace.h"
 
+#include <algorithm>
 #include <cstring>
 #include <fstream>
 #include <iterator>
@@ -130,6 +131,114 @@ uint64_t walk(Trace& trace, const tk::Program& program, uint64_t start, size_t l
     pc = next;
   }
   return pc;
+}
+
+// CONTROL FLOW
+Flow flow_of(uint32_t raw, uint64_t pc) {
+  constexpr uint64_t kVaMask = (uint64_t(1) << 39) - 1;
+  Flow flow;
+  if (tk::instruction_length(raw) == 4) {
+    unsigned opcode = raw & 0x7f;
+    if (opcode == 0x6f) {
+      flow.kind = Flow::kJump;
+      flow.target = pc + sign_extend((field(raw, 31, 31) << 20) | (field(raw, 19, 12) << 12) |
+                                         (field(raw, 20, 20) << 11) | (field(raw, 30, 21) << 1),
+                                     21);
+    } else if (opcode == 0x67) {
+      flow.kind = Flow::kIndirect;
+    } else if (opcode == 0x63) {
+      flow.kind = Flow::kBranch;
+      flow.target = pc + sign_extend((field(raw, 31, 31) << 12) | (field(raw, 7, 7) << 11) |
+                                         (field(raw, 30, 25) << 5) | (field(raw, 11, 8) << 1),
+                                     13);
+    }
+  } else {
+    unsigned quadrant = raw & 3;
+    unsigned funct3 = field(raw, 15, 13);
+    if (quadrant == 1 && funct3 == 5) {
+      flow.kind = Flow::kJump;
+      flow.target = pc + sign_extend((field(raw, 12, 12) << 11) | (field(raw, 8, 8) << 10) |
+                                         (field(raw, 10, 9) << 8) | (field(raw, 6, 6) << 7) |
+                                         (field(raw, 7, 7) << 6) | (field(raw, 2, 2) << 5) |
+                                         (field(raw, 11, 11) << 4) | (field(raw, 5, 3) << 1),
+                                     12);
+    } else if (quadrant == 1 && (funct3 == 6 || funct3 == 7)) {
+      flow.kind = Flow::kBranch;
+      flow.target = pc + sign_extend((field(raw, 12, 12) << 8) | (field(raw, 6, 5) << 6) |
+                                         (field(raw, 2, 2) << 5) | (field(raw, 11, 10) << 3) |
+                                         (field(raw, 4, 3) << 1),
+                                     9);
+    } else if (quadrant == 2 && funct3 == 4 && field(raw, 6, 2) == 0 && field(raw, 11, 7) != 0) {
+      flow.kind = Flow::kIndirect;  // c.jr, c.jalr
+    }
+  }
+  flow.target &= kVaMask;
+  return flow;
+}
+
+void IndirectTargets::build(const Trace& trace, const Read& read) {
+  targets_.clear();
+  for (size_t i = 0; i + 1 < trace.size(); i++) {
+    if (trace.special.count(i)) continue;
+    uint64_t pc = trace.pc[i];
+    if (flow_of(read(pc), pc).kind == Flow::kIndirect) targets_[pc].push_back({i, trace.pc[i + 1]});
+  }
+}
+
+std::vector<uint64_t> IndirectTargets::earlier(uint64_t pc, size_t index, uint64_t avoid) const {
+  std::vector<uint64_t> targets;
+  auto found = targets_.find(pc);
+  if (found == targets_.end()) return targets;
+  for (const auto& [at, target] : found->second) {
+    if (at >= index) break;
+    if (target != avoid && std::find(targets.begin(), targets.end(), target) == targets.end())
+      targets.push_back(target);
+  }
+  return targets;
+}
+
+bool IndirectTargets::last(uint64_t pc, size_t index, uint64_t& target) const {
+  auto found = targets_.find(pc);
+  if (found == targets_.end()) return false;
+  const auto& list = found->second;
+  auto after = std::lower_bound(list.begin(), list.end(), std::make_pair(index, uint64_t(0)));
+  if (after == list.begin()) return false;
+  target = std::prev(after)->second;
+  return true;
+}
+
+PredictedBlock predict_block(uint64_t& start, uint64_t& first, const IndirectTargets::Read& read,
+                             const IndirectGuess& indirect) {
+  PredictedBlock block;
+  block.start_pc = start;
+  uint64_t base = start & ~uint64_t(31);
+  uint64_t pc = first;
+  while (true) {
+    uint32_t raw = read(pc);
+    uint64_t end = pc + tk::instruction_length(raw);
+    if (end > base + 32) {
+      // straddler, left for the next block
+      start = base + 32;
+      first = pc;
+      return block;
+    }
+    Flow flow = flow_of(raw, pc);
+    uint64_t target = flow.target;
+    bool taken = flow.kind == Flow::kJump || (flow.kind == Flow::kBranch && target <= pc) ||
+                 (flow.kind == Flow::kIndirect && indirect(pc, target));
+    if (taken) {
+      block.end_hw = unsigned((end - base) / 2 - 1);
+      block.taken = true;
+      block.next_pc = target & ~uint64_t(1);
+      start = first = block.next_pc;
+      return block;
+    }
+    pc = end;
+    if (pc == base + 32) {
+      start = first = pc;
+      return block;
+    }
+  }
 }
 
 bool elf_symbols(const std::string& path, std::map<std::string, uint64_t>& symbols,

@@ -6,6 +6,7 @@
 #include <map>
 #include <random>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "tk_program.h"
@@ -85,6 +86,46 @@ using BranchChoice = std::function<bool(uint64_t pc, uint64_t target)>;
 // Returns the PC the walk would continue at.
 uint64_t walk(Trace& trace, const tk::Program& program, uint64_t start, size_t limit,
               const BranchChoice& choose, uint64_t stop_at = ~uint64_t(0));
+
+// CONTROL FLOW
+// How a predictor sees one instruction. Calls and returns through a register
+// are indirect jumps, and jal is a direct jump whatever its link register.
+struct Flow {
+  enum Kind { kPlain, kBranch, kJump, kIndirect };
+  Kind kind = kPlain;
+  uint64_t target = 0;  // branches and direct jumps
+};
+Flow flow_of(uint32_t raw, uint64_t pc);
+
+// Targets that every indirect jump and return took in the commit order.
+class IndirectTargets {
+ public:
+  using Read = std::function<uint32_t(uint64_t pc)>;
+  void build(const Trace& trace, const Read& read);
+  // Distinct targets the jump at pc took before commit index, except avoid
+  std::vector<uint64_t> earlier(uint64_t pc, size_t index, uint64_t avoid) const;
+  // Its most recent target before commit index, or none
+  bool last(uint64_t pc, size_t index, uint64_t& target) const;
+
+ private:
+  std::unordered_map<uint64_t, std::vector<std::pair<size_t, uint64_t>>> targets_;
+};
+
+// A fetch block cut from the code as a predictor would, with direct jumps
+// and backward branches taken, forward branches not taken and indirect jumps
+// sent to the target that indirect returns (not taken when it has none). The
+// block starts at start and its first instruction is at first, which lies
+// one halfword below start for a straddler carried in. Both are left at the
+// next block.
+struct PredictedBlock {
+  uint64_t start_pc = 0;
+  unsigned end_hw = 15;
+  bool taken = false;
+  uint64_t next_pc = 0;
+};
+using IndirectGuess = std::function<bool(uint64_t pc, uint64_t& target)>;
+PredictedBlock predict_block(uint64_t& start, uint64_t& first, const IndirectTargets::Read& read,
+                             const IndirectGuess& indirect);
 
 // ELF symbols of a directed program
 bool elf_symbols(const std::string& path, std::map<std::string, uint64_t>& symbols,
