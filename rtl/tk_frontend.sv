@@ -26,6 +26,11 @@ module tk_frontend
     output logic mon_forced_o,
     output logic mon_wdog_trip_o,
     output logic mon_uoc_data_en_o,    // the micro-op cache data banks are clocked
+    output logic [FETCH_WIDTH-1:0] mon_window_valid_o,  // the instruction cache hands a window to the aligner
+    output seq_t [FETCH_WIDTH-1:0] mon_window_seq_o,
+    output pa_line_t [FETCH_WIDTH-1:0] mon_window_line_o,
+    output logic mon_build_o,  // a micro-op cache entry becomes valid
+    output seq_t mon_build_seq_o,  // the block it was built from
 `endif
 
     // PREDICTOR
@@ -638,6 +643,16 @@ module tk_frontend
   assign mon_forced_o        = forced;
   assign mon_wdog_trip_o     = wdog_trip;
   assign mon_uoc_data_en_o   = u_uop_cache.u_data.bank_clk_en;
+  assign mon_build_o         = uoc_built;
+  assign mon_build_seq_o     = u_uop_cache.u_build.seq_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < FETCH_WIDTH; k++) begin
+      mon_window_valid_o[k] = window_valid[k];
+      mon_window_seq_o[k]   = window[k].fetch.seq;
+      mon_window_line_o[k]  = pa_line_t'(window[k].fetch.pa_window >> 1);
+    end
+  end
 `endif
 
   // ASSERTIONS
