@@ -231,6 +231,9 @@ void Bench::reset(unsigned count, const std::function<void()>& before_release) {
   snoop_hits_min_ = snoop_hits_max_ = 0;
   uoc_blocks_ = 0;
   uoc_keys_.clear();
+  for (Fetched& fetched : fetched_) fetched = Fetched();
+  entry_tags_.clear();
+  builds_seen_ = 0;
   ic_read_cycles_ = ic_read_macros_ = 0;
   ic_read_last_cycle_ = ~uint64_t(0);
   run_open_ = false;
@@ -258,6 +261,7 @@ void Bench::cycle() {
   if (shadow_) compare_shadow();
   sample();
   check_outputs();
+  watch_generations();
   if (on_sample) on_sample();
   top_->clk_i = 1;
   top_->eval();

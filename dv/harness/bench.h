@@ -257,6 +257,7 @@ class Bench {
     bool error_any = false;
     int error_beat = -1;
     uint64_t accept = 0;
+    uint64_t generation = 0;  // snoops of its line that L2 had taken when it took the request
   };
   struct ItlbAnswer {
     uint64_t due = 0;
@@ -339,6 +340,20 @@ class Bench {
   void maintenance_update();
   void random_snoop();
   void fill_complete(const Fill& fill);
+
+  // stale delivery
+  struct LineTag {
+    uint64_t line = 0;
+    uint64_t generation = 0;
+  };
+  struct Fetched {
+    uint64_t uid = 0;
+    BlockKey key;
+    std::vector<LineTag> tags;  // the block's own line first
+  };
+  void watch_generations();
+  void check_generation(const ModelUop& uop, const Block& block, unsigned path);
+  uint64_t bytes_generation(uint64_t line) const;
   LineState line_state(uint64_t line) const;
 
   std::unique_ptr<VerilatedContext> context_;
@@ -460,6 +475,15 @@ class Bench {
   bool sfence_all_ = false;
   uint16_t sfence_asid_ = 0;
   std::function<void()> fence_done_, sfence_done_;
+
+  // Generations of each PA line: L2 advances a line's generation when it
+  // takes a snoop of it, and a fill carries the generation of its request.
+  std::unordered_map<uint64_t, uint64_t> generation_, acked_generation_, bytes_generation_;
+  uint64_t snoop_generation_ = 0;
+  Fetched fetched_[64];                          // by seq, from the block's window
+  std::map<BlockKey, std::vector<LineTag>> entry_tags_;  // by key, from the build of its valid entry
+  uint64_t builds_seen_ = 0, builds_seen_at_read_ = 0, last_build_cycle_ = 0;
+  uint64_t generation_checks_ = 0;  // micro-ops checked against a snoop already acked
 
   // parity
   uint64_t flips_ = 0;

@@ -481,6 +481,7 @@ void Bench::random_snoop() {
 void Bench::l2_update() {
   if (in_.fill) {
     Fill& head = fills_.front();
+    if (!head.poisoned) bytes_generation_[head.line] = head.generation;
     if (head.error_beat == int(head.beats)) head.error_any = true;
     head.beats++;
     if (head.beats == 2) {
@@ -498,6 +499,7 @@ void Bench::l2_update() {
     Fill fill;
     fill.line = out_.l2_req_line;
     fill.accept = cycle_;
+    fill.generation = generation_[fill.line];
     // The snoop's poison step may come after this request, and the design
     // may then drop the fill, although L2 answers it with the new bytes.
     fill.snooped = snoop_open_ && fill.line == snoop_line_;
@@ -537,6 +539,7 @@ void Bench::l2_update() {
     snoop_accept_ = cycle_;
     snoop_fill_seen_ = false;
     snoops_++;
+    snoop_generation_ = ++generation_[snoop_line_];
     LineState state = line_state(snoop_line_);
     note("snoop line " + hex(snoop_line_) +
          (state == LineState::kPresent ? " (present)" : state == LineState::kMaybe ? " (maybe present)" : " (absent)"));
@@ -567,6 +570,8 @@ void Bench::l2_update() {
   if (snoop_open_ && out_.snoop_ack_valid && in_.ack_ready) {
     snoop_open_ = false;
     last_ack_cycle_ = cycle_;
+    uint64_t& acked = acked_generation_[snoop_line_];
+    acked = std::max(acked, snoop_generation_);
     lines_[snoop_line_] = snoop_fill_seen_ ? LineState::kMaybe : LineState::kAbsent;
     for (const Block& block : live_)
       if (snoop_candidates_.count(block.uid)) {
@@ -584,6 +589,92 @@ void Bench::l2_update() {
     fail("snoop of line " + hex(snoop_line_) + " not acked for 5000 cycles");
   }
 
+}
+
+// STALE DELIVERY
+// Every window the instruction cache hands to the aligner is tagged with the
+// generation of the bytes it read, and of the line of a straddler's first
+// halfword carried in from the block before. An entry of the micro-op cache
+// takes the tags of the block it was built from. No micro-op may be
+// delivered from bytes of a generation whose snoop has been acked.
+uint64_t Bench::bytes_generation(uint64_t line) const {
+  if (in_.fill && !fills_.front().poisoned && fills_.front().line == line) return fills_.front().generation;
+  auto found = bytes_generation_.find(line);
+  if (found != bytes_generation_.end()) return found->second;
+  auto current = generation_.find(line);
+  return current == generation_.end() ? 0 : current->second;
+}
+
+void Bench::watch_generations() {
+  if (in_reset_) return;
+  const Vtk_frontend& d = *top_;
+  constexpr unsigned kSeqBits = 6;
+  constexpr unsigned kLineBits = 38;
+  for (unsigned k = 0; k < 2; k++) {
+    if (!((d.mon_window_valid_o >> k) & 1)) continue;
+    unsigned seq = (d.mon_window_seq_o >> (k * kSeqBits)) & 63;
+    uint64_t line = 0;
+    for (unsigned bit = 0; bit < kLineBits; bit++)
+      line |= uint64_t((d.mon_window_line_o[(k * kLineBits + bit) / 32] >> ((k * kLineBits + bit) % 32)) & 1) << bit;
+    const Block* block = live_block(seq);
+    if (!block) continue;  // dropped by a flush in this cycle
+    if (block->fault == kFaultNone && line != block->line)
+      fail("window of block seq " + std::to_string(seq) + " at " + hex(block->start_pc) + " names PA line " +
+           hex(line) + ", its translation gives " + hex(block->line));
+    Fetched fetched;
+    fetched.uid = block->uid;
+    fetched.key = key_of(*block);
+    fetched.tags.push_back({block->line, bytes_generation(block->line)});
+
+    // The straddler's first halfword, from the block before or from the
+    // micro-op cache entry that left it dangling
+    const Block* before = block->carry ? live_block((seq + 63) % 64) : nullptr;
+    if (before && before->line != block->line) {
+      const Fetched& previous = fetched_[before->seq];
+      auto entry = entry_tags_.find(key_of(*before));
+      if (previous.uid == before->uid && !previous.tags.empty())
+        fetched.tags.push_back(previous.tags.front());
+      else if (entry != entry_tags_.end() && !entry->second.empty())
+        fetched.tags.push_back(entry->second.front());
+    }
+    fetched_[seq] = fetched;
+  }
+
+  if (d.mon_build_o) {
+    unsigned seq = d.mon_build_seq_o & 63;
+    const Fetched& fetched = fetched_[seq];
+    if (fetched.uid == 0)
+      fail("a micro-op cache entry became valid for block seq " + std::to_string(seq) +
+           ", whose window the instruction cache never handed over");
+    entry_tags_[fetched.key] = fetched.tags;
+    builds_seen_++;
+    last_build_cycle_ = cycle_;
+  }
+}
+
+void Bench::check_generation(const ModelUop& uop, const Block& block, unsigned path) {
+  if (uop.exc == kExcPageFault || uop.exc == kExcAccessFault) return;
+  const std::vector<LineTag>* tags = nullptr;
+  if (path) {
+    auto entry = entry_tags_.find(key_of(block));
+    if (entry == entry_tags_.end())
+      fail("micro-op " + uop.str() + " from the micro-op cache for block seq " + std::to_string(block.seq) +
+           " at " + hex(block.start_pc) + ", whose key no entry seen since reset was built for");
+    tags = &entry->second;
+  } else if (fetched_[block.seq].uid == block.uid) {
+    tags = &fetched_[block.seq].tags;
+  }
+  if (!tags) return;
+  for (const LineTag& tag : *tags) {
+    auto acked = acked_generation_.find(tag.line);
+    if (acked == acked_generation_.end()) continue;
+    generation_checks_++;
+    if (tag.generation < acked->second)
+      fail("micro-op " + uop.str() + (path ? " from the micro-op cache" : " from the legacy path") +
+           " was built from generation " + std::to_string(tag.generation) + " of line " + hex(tag.line) +
+           ", and the snoop that ended that generation was acked (line at generation " +
+           std::to_string(acked->second) + ")");
+  }
 }
 
 std::vector<Bench::FillView> Bench::l2_outstanding() const {

@@ -57,6 +57,7 @@ void Bench::take_uop(const ModelUop& uop, unsigned path, unsigned slot) {
     fail("micro-op stream, slot " + std::to_string(slot) + ": expected " + want.str() + ", seen " +
          uop_text(uop, path));
   note("uop " + uop.str() + (path ? " uoc" : ""));
+  check_generation(uop, block, path);
 
   // Nothing fetched before a snoop's ack, from a line it invalidated, may be
   // delivered after the ack. A partial marker is decoded from its first
@@ -259,6 +260,7 @@ void Bench::start_finish() {
       read_register(address, [this, address](uint64_t value, bool error) {
         if (error) fail("register read of " + hex(address) + " gave an error");
         final_registers_[address] = value;
+        if (address == reg::kUocBuilds) builds_seen_at_read_ = builds_seen_;
         if (address == reg::kIcDataReads) {
           ic_read_cycles_at_read_ = ic_read_cycles_;
           ic_read_macros_at_read_ = ic_read_macros_;
@@ -324,6 +326,10 @@ void Bench::check_final_registers() {
       errors += std::string(errors.empty() ? "" : "; ") + name + " " + std::to_string(seen) + " exceeds " +
                 bound_name + " " + std::to_string(bound);
   };
+  // Every entry that became valid was seen on mon_build_o, give or take one
+  // in the cycles around the read.
+  within("CNT_UOC_BUILDS", value(reg::kUocBuilds), builds_seen_at_read_ ? builds_seen_at_read_ - 1 : 0,
+         builds_seen_at_read_ + 1);
   at_most("CNT_UOC_HITS", value(reg::kUocHits), "CNT_UOC_LOOKUPS", value(reg::kUocLookups));
   at_most("blocks delivered from the cache", uoc_blocks_, "CNT_UOC_HITS", value(reg::kUocHits));
   at_most("keys delivered from the cache", uoc_keys_.size(), "CNT_UOC_BUILDS", value(reg::kUocBuilds));
@@ -411,6 +417,10 @@ void Bench::summary() {
       " snoops, %" PRIu64 " upsets, %" PRIu64 " L2 requests, %" PRIu64 " ITLB lookups\n",
       name.c_str(), trace.size(), uops_taken_[0] + uops_taken_[1], uops_discarded_, cycles, ipc,
       blocks_taken_, redirects_, resyncs_, snoops_, flips_, l2_request_total_, itlb_lookups_);
+  if (snoops_)
+    std::printf("GENERATIONS %s: %" PRIu64 " micro-ops checked against an acked snoop of their lines, %" PRIu64
+                " entries seen built\n",
+                name.c_str(), generation_checks_, builds_seen_);
   if (options.mispredict_model == MispredictModel::kBranch)
     std::printf("MISPREDICT %s branch model: %" PRIu64 " of %" PRIu64
                 " correct-path blocks planted (%.2f%%), drawn at %.3f among the %.1f%% of blocks that can be"
