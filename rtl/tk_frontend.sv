@@ -31,6 +31,8 @@ module tk_frontend
     output pa_line_t [FETCH_WIDTH-1:0] mon_window_line_o,
     output logic mon_build_o,  // a micro-op cache entry becomes valid
     output seq_t mon_build_seq_o,  // the block it was built from
+    output logic mon_evict_o,  // an eviction notice
+    output logic [IC_SET_W-1:0] mon_evict_set_o,
 `endif
 
     // PREDICTOR
@@ -645,6 +647,8 @@ module tk_frontend
   assign mon_uoc_data_en_o   = u_uop_cache.u_data.bank_clk_en;
   assign mon_build_o         = uoc_built;
   assign mon_build_seq_o     = u_uop_cache.u_build.seq_q;
+  assign mon_evict_o         = evict_valid;
+  assign mon_evict_set_o     = evict_set;
 
   always_comb begin
     for (int unsigned k = 0; k < FETCH_WIDTH; k++) begin
