@@ -439,8 +439,13 @@ void Bench::arm_fill_error(uint64_t line, unsigned beat) { fill_errors_[line] = 
 LineState Bench::line_state(uint64_t line) const {
   auto found = lines_.find(line);
   LineState state = found == lines_.end() ? LineState::kAbsent : found->second;
+  // The victim of a fill under way may already be invalid, so a fill's line
+  // counts toward its set.
   auto set = set_lines_.find(unsigned(line & 255));
-  bool crowded = set != set_lines_.end() && set->second.size() > 4;
+  size_t lines = set == set_lines_.end() ? 0 : set->second.size();
+  for (const Fill& fill : fills_)
+    if ((fill.line & 255) == (line & 255) && (set == set_lines_.end() || !set->second.count(fill.line))) lines++;
+  bool crowded = lines > 4;
   if (state == LineState::kPresent && (crowded || flips_ > 0)) state = LineState::kMaybe;
   return state;
 }
@@ -596,7 +601,8 @@ void Bench::l2_update() {
 // generation of the bytes it read, and of the line of a straddler's first
 // halfword carried in from the block before. An entry of the micro-op cache
 // takes the tags of the block it was built from. No micro-op may be
-// delivered from bytes of a generation whose snoop has been acked.
+// delivered from bytes of a generation whose snoop has been acked, and a
+// micro-op's bytes are those of the lines that its instruction spans.
 uint64_t Bench::bytes_generation(uint64_t line) const {
   if (in_.fill && !fills_.front().poisoned && fills_.front().line == line) return fills_.front().generation;
   auto found = bytes_generation_.find(line);
@@ -665,7 +671,14 @@ void Bench::check_generation(const ModelUop& uop, const Block& block, unsigned p
     tags = &fetched_[block.seq].tags;
   }
   if (!tags) return;
+
+  // A tag counts for the micro-ops whose bytes lie in its line, so the
+  // carried straddler's line binds the straddler alone. A partial marker is
+  // decoded from its first halfword.
+  unsigned bytes = uop.exc == kExcPartial ? 2 : uop.length;
+  uint64_t first = line_of(block.context, uop.pc), last = line_of(block.context, uop.pc + bytes - 1);
   for (const LineTag& tag : *tags) {
+    if (tag.line != first && tag.line != last) continue;
     auto acked = acked_generation_.find(tag.line);
     if (acked == acked_generation_.end()) continue;
     generation_checks_++;
