@@ -181,7 +181,7 @@ DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_bound
 
 DIRECTED_TESTS += power_miss_bound:power power_long_streak:power power_fill_sleep:power power_watchdog:power power_wdog_redirect:power power_gating_stream:power power_registers:power
 DIRECTED_TESTS += power_uoc_bank_legacy:power power_uoc_bank_wake:power power_uoc_bank_duty:power
-DIRECTED_TESTS += uoc_stale_carry:pairs
+DIRECTED_TESTS += uoc_stale_carry:pairs uoc_snoop_rewrite:rewrite uoc_evict_fused:rewrite
 DIRECTED_TESTS += pair_window:pairs pair_line_halves:pairs pair_line_cross:pairs pair_page_cross:pairs \
 	pair_replay_older:pairs pair_replay_younger:pairs pair_double_miss:pairs pair_parity_younger:pairs \
 	pair_snoop:pairs pair_fence_i:pairs pair_redirect:pairs pair_straddle:pairs pair_empty_block:pairs \
@@ -196,6 +196,14 @@ $(foreach test,$(DIRECTED_TESTS),$(eval $(call harness_run,test-$(call directed_
 # that the fault stays in view.
 $(eval $(call harness_run,test-uoc_straddle_snoop-seed8,--test uoc_straddle_snoop \
 	--elf $(HARNESS_CASES)/uoc.elf --seed 8 +verilator+seed+8,$(HARNESS_CASES)/uoc.elf))
+
+# A line evicted under its cached fused pair, with a snoop in flight and a
+# refill parity error, at more seeds than SEED because each round's timing
+# comes from the seed.
+EVICT_FUSED_SEEDS := 1 2 3
+$(foreach seed,$(EVICT_FUSED_SEEDS),$(eval $(call harness_run,test-uoc_evict_fused-seed$(seed),\
+	--test uoc_evict_fused --elf $(HARNESS_CASES)/rewrite.elf --seed $(seed) +verilator+seed+$(seed),\
+	$(HARNESS_CASES)/rewrite.elf)))
 
 # The longest runs start first, so that none of them is left running alone
 # at the end of a parallel make.

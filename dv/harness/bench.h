@@ -190,6 +190,7 @@ class Bench {
   std::function<void(Block&)> on_block;
   std::function<void(const Block&)> on_taken;  // after the model has read the block
   std::function<void(const ModelUop&, const Block&, bool correct)> on_uop;
+  std::function<void(const ModelUop&, const Block&, unsigned path)> on_delivery;  // before any check
   std::function<int(const char* name, int row, int width)> upset_hook;
   std::function<uint64_t()> wrong_path_target;  // replaces the random target of a misprediction
 

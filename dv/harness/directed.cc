@@ -2049,6 +2049,249 @@ void uoc_evict_parity(Bench& bench) {
   if (parity == 0) bench.fail("CNT_PARITY_ERRORS reads 0 after " + std::to_string(state->upsets) + " tag upsets");
 }
 
+// Snoops that rewrite every li form whose operation lies in their line into
+// the next of addi, xori and ori with x0, which all give rd the immediate,
+// so the commit order holds and the micro-ops change. Rename is held from
+// the snoop to its ack, and every micro-op taken at a li form must show the
+// form that L2 holds. The check runs before the model's, so that a stale
+// micro-op is named as such.
+void uoc_snoop_rewrite(Bench& bench) {
+  need_cache(bench);
+  const unsigned kRounds = 40;
+  const uint64_t kLoopBytes = 0x100;
+  static const unsigned kFunct3[] = {0, 4, 6};
+  static const unsigned kOps[] = {kOpAddi, kOpXori, kOpOri};
+  static const char* const kNames[] = {"addi", "xori", "ori"};
+  Symbols symbols = load_symbols(bench);
+  uint64_t loop = symbol(bench, symbols, "rw_loop");
+  bench.use_trace(loop_from(bench, symbols, "rw_loop", 150000, coin(bench.options.seed)));
+  bench.options.mispredict = 0.02;
+  bench.options.rename_stall = 0.2;
+
+  // LI FORMS
+  struct Form {
+    unsigned version = 0;
+    unsigned rewrites = 0;
+    bool straddler = false;
+  };
+  auto forms = std::make_shared<std::map<uint64_t, Form>>();
+  for (uint64_t pc : std::set<uint64_t>(bench.trace.pc.begin(), bench.trace.pc.end())) {
+    if (pc < loop || pc >= loop + kLoopBytes) continue;
+    uint32_t raw = bench.program.instruction(pc);
+    if ((raw & 0x707f) != 0x13 || ((raw >> 15) & 31) != 0 || ((raw >> 7) & 31) == 0) continue;
+    Form form;
+    form.straddler = (pc & 63) == 62;
+    (*forms)[pc] = form;
+  }
+  if (forms->size() != 11) bench.fail("rw_loop holds " + std::to_string(forms->size()) + " li forms, not 11");
+  std::vector<uint64_t> lines;
+  for (uint64_t line = loop >> 6; line < (loop + kLoopBytes) >> 6; line++) lines.push_back(line);
+
+  auto rewrite = [&bench, forms](uint64_t line) {
+    for (auto& [pc, form] : *forms) {
+      if ((pc >> 6) != line) continue;
+      form.version = (form.version + 1) % 3;
+      form.rewrites++;
+      uint64_t pa = bench.pa_of(bench.trace.initial, pc);
+      uint16_t low = uint16_t((bench.memory.halfword(pa) & ~0x7000u) | (kFunct3[form.version] << 12));
+      bench.memory.write(pa, {uint8_t(low), uint8_t(low >> 8)});
+    }
+  };
+
+  // CHECK AND COVERAGE
+  struct Seen {
+    std::map<uint64_t, uint64_t> cached;  // line to the last cycle a li form of it came from the cache
+    uint64_t rewritten_cached = 0;        // li forms from the cache after a rewrite of their line
+    uint64_t straddlers_cached = 0;       // of those, straddlers
+  };
+  auto seen = std::make_shared<Seen>();
+  bench.on_delivery = [&bench, forms, seen](const ModelUop& uop, const Block&, unsigned path) {
+    auto form = forms->find(uop.pc);
+    if (form == forms->end() || uop.exc != kExcNone) return;
+    if (uop.op != kOps[form->second.version])
+      bench.fail("micro-op " + uop.str() + (path ? " from the micro-op cache" : " from the legacy path") +
+                 " shows the li form of old bytes, L2 holds " + kNames[form->second.version] + " since its snoop");
+    if (!path) return;
+    seen->cached[uop.pc >> 6] = bench.now();
+    if (form->second.rewrites) {
+      seen->rewritten_cached++;
+      if (form->second.straddler) seen->straddlers_cached++;
+    }
+  };
+
+  // SNOOPS
+  // Each round snoops the next line of the loop once one of its li forms
+  // has come from the cache within 100 cycles.
+  auto rounds = std::make_shared<unsigned>(0);
+  auto busy = std::make_shared<bool>(false);
+  auto since = std::make_shared<uint64_t>(0);
+  bench.on_cycle = [&bench, lines, rewrite, seen, rounds, busy, since, kRounds] {
+    if (*busy || *rounds >= kRounds || bench.now() < *since + 300 || bench.snoop_busy() || bench.trapped() ||
+        bench.finished())
+      return;
+    uint64_t line = lines[*rounds % lines.size()];
+    auto cached = seen->cached.find(line);
+    if (cached == seen->cached.end() || bench.now() > cached->second + 100) return;
+    *busy = true;
+    snoop_changing(
+        bench, line, [rewrite, line] { rewrite(line); },
+        [&bench, rounds, busy, since, kRounds] {
+          (*rounds)++;
+          *busy = false;
+          *since = bench.now();
+          if (*rounds == kRounds) bench.end_trace(4000);
+        });
+  };
+  bench.execute("uoc_snoop_rewrite");
+  std::printf("uoc_snoop_rewrite: %u snoops, %" PRIu64 " rewritten li forms from the cache, %" PRIu64
+              " of them straddlers\n",
+              *rounds, seen->rewritten_cached, seen->straddlers_cached);
+  if (*rounds < kRounds) bench.fail("only " + std::to_string(*rounds) + " snoops of lines that came from the cache");
+  if (seen->straddlers_cached == 0) bench.fail("no rewritten straddler came from the micro-op cache");
+}
+
+// Rounds of: the head loop with its fused pair cached; a loop over four lines
+// of the head's instruction cache set, which evicts the head's line, with
+// a snoop sent 0 to 8 cycles after the L2 request of the last of them, whose
+// fill evicts the head's line (a snoop of the head's line in even rounds and
+// of the requested line in odd rounds, both with new bytes); then the head's refill, whose first tag read (even rounds) or data
+// read (odd rounds) after the fill fails parity.
+void uoc_evict_fused(Bench& bench) {
+  need_cache(bench);
+  const unsigned kRounds = 8;
+  const int kHeadIterations = 150;
+  const int kConflictPasses = 4;
+  Symbols symbols = load_symbols(bench);
+  uint64_t head = symbol(bench, symbols, "fused_head");
+  uint64_t head_branch = head + 28;
+  uint64_t conflict_four = symbol(bench, symbols, "fused_conflict_four");
+  uint64_t conflict_branch = conflict_four + 28;
+  uint64_t line = head >> 6;
+  int set = int(line & 255);
+  auto counts = std::make_shared<std::pair<int, int>>(0, 0);
+  BranchChoice choose = [counts, head_branch, conflict_branch, kHeadIterations, kConflictPasses](uint64_t pc,
+                                                                                             uint64_t) {
+    if (pc == head_branch) {
+      if (++counts->first < kHeadIterations) return true;
+      counts->first = 0;
+      return false;
+    }
+    if (pc == conflict_branch) {
+      if (++counts->second < kConflictPasses) return true;
+      counts->second = 0;
+      return false;
+    }
+    return false;
+  };
+  size_t length = size_t(kRounds * 5) * (kHeadIterations * 7 + 200);
+  bench.use_trace(loop_from(bench, symbols, "fused_head", length, choose));
+  bench.options.mispredict = 0.01;
+  bench.options.rename_stall = 0.2;
+  bench.options.l2_latency = 10;
+
+  enum class Step { kCached, kEvict, kUpset, kDone };
+  struct State {
+    Step step = Step::kCached;
+    unsigned round = 0;
+    uint64_t head_requests = 0;
+    uint64_t last_requests = 0;
+    bool snooped = false;
+    uint64_t snoop_due = 0;
+    uint64_t snoop_line = 0;
+    bool busy = false;
+    uint64_t upset_cycle = 0;
+    unsigned upsets = 0;
+    uint64_t pair_cached = 0;
+    uint64_t notices_in_snoop = 0;  // eviction notices of the set while a snoop is open
+    unsigned snoops = 0;
+    uint64_t conflict_line = 0;
+  };
+  auto state = std::make_shared<State>();
+  state->conflict_line = conflict_four >> 6;
+  bench.on_uop = [&bench, state, head](const ModelUop& uop, const Block&, bool correct) {
+    if (!correct || uop.pc != head || !bench.last_path()) return;
+    if (uop.fuse != kFuseLuiAddi) bench.fail("the head's pair came from the micro-op cache unfused: " + uop.str());
+    state->pair_cached++;
+    if (state->step == Step::kCached) {
+      state->step = Step::kEvict;
+      state->snooped = false;
+      state->last_requests = bench.l2_requests(state->conflict_line);
+      state->head_requests = bench.l2_requests(bench.line_of(bench.trace.initial, uop.pc));
+    }
+  };
+  // A data upset flips a bit of the bytes alone, because a byte and its
+  // parity bit flipped together pass the check.
+  const int kParityMacroBits = 32;
+  bench.upset_hook = [&bench, state, set, kParityMacroBits](const char* name_in, int row, int width) {
+    std::string text = name_in;
+    bool data = state->round % 2 == 1;
+    if (state->step != Step::kUpset || (data ? !is_data_array(text) : !is_tag_array(text))) return -1;
+    if (set_of(text, row) != set || (data && (bank_of(text) != 0 || width <= kParityMacroBits))) return -1;
+    if (state->upset_cycle == 0) state->upset_cycle = bench.now();
+    if (bench.now() != state->upset_cycle) return -1;
+    state->upsets++;
+    return 0;
+  };
+  bench.on_sample = [&bench, state, set] {
+    const Vtk_frontend& d = bench.dut();
+    if (d.mon_evict_o && int(d.mon_evict_set_o) == set && bench.snoop_open()) state->notices_in_snoop++;
+  };
+  bench.on_cycle = [&bench, state, line, kRounds] {
+    State& s = *state;
+    if (s.busy || bench.finished() || bench.trapped()) return;
+    switch (s.step) {
+      case Step::kEvict: {
+        // The fill of the last conflict line evicts the head's line. One
+        // snoop a round, so that a snooped miss is not snooped again.
+        uint64_t requests = bench.l2_requests(s.conflict_line);
+        if (requests != s.last_requests && !s.snooped) {
+          s.snooped = true;
+          s.snoop_due = bench.now() + bench.random.range(0, 8);
+          s.snoop_line = s.round % 2 == 0 ? line : s.conflict_line;
+        }
+        s.last_requests = requests;
+        if (s.snoop_due && bench.now() >= s.snoop_due && !bench.snoop_busy()) {
+          s.busy = true;
+          s.snoops++;
+          uint64_t snooped = s.snoop_line;
+          snoop_changing(
+              bench, snooped, [&bench, snooped] { mutate_line(bench, snooped); },
+              [state] {
+                state->busy = false;
+                state->snoop_due = 0;
+              });
+          return;
+        }
+        // The head's line came back, so it was evicted or snooped out.
+        if (bench.l2_requests(line) == s.head_requests) return;
+        for (const Bench::FillView& fill : bench.l2_outstanding())
+          if (fill.line == line) return;
+        if (s.snoop_due) return;
+        s.upset_cycle = 0;
+        s.step = Step::kUpset;
+        break;
+      }
+      case Step::kUpset:
+        if (s.upset_cycle == 0 || bench.now() < s.upset_cycle + 50) return;
+        s.round++;
+        s.step = s.round >= kRounds ? Step::kDone : Step::kCached;
+        if (s.step == Step::kDone) bench.end_trace(2000);
+        break;
+      default:
+        break;
+    }
+  };
+  bench.execute("uoc_evict_fused");
+  std::printf("uoc_evict_fused: %u rounds, %u snoops, %u upsets, pair from the cache %" PRIu64
+              " times, %" PRIu64 " eviction notices of the set during a snoop\n",
+              state->round, state->snoops, state->upsets, state->pair_cached, state->notices_in_snoop);
+  if (state->round < kRounds) bench.fail("only " + std::to_string(state->round) + " complete rounds");
+  if (state->notices_in_snoop == 0) bench.fail("no eviction notice of the head's set came while a snoop was open");
+  bool error = false;
+  uint64_t parity = bench.read_register_now(reg::kParityErrors, &error);
+  if (parity == 0) bench.fail("CNT_PARITY_ERRORS reads 0 after " + std::to_string(state->upsets) + " upsets");
+}
+
 struct Test {
   const char* name;
   void (*body)(Bench&);
@@ -2093,6 +2336,8 @@ const Test kTests[] = {
     {"uoc_hundred_windows", uoc_hundred_windows},
     {"uoc_snoop_cached", uoc_snoop_cached},
     {"uoc_evict_parity", uoc_evict_parity},
+    {"uoc_snoop_rewrite", uoc_snoop_rewrite},
+    {"uoc_evict_fused", uoc_evict_fused},
     {"power_miss_bound", power_miss_bound},
     {"power_long_streak", power_long_streak},
     {"power_fill_sleep", power_fill_sleep},

@@ -33,6 +33,8 @@ void Bench::take_uop(const ModelUop& uop, unsigned path, unsigned slot) {
     fail("micro-op in slot " + std::to_string(slot) + " belongs to no block the FTQ holds: " +
          uop_text(uop, path));
 
+  if (on_delivery) on_delivery(uop, *found, path);
+
   // PATH RULES
   if (found->path < 0) {
     found->path = int(path);
