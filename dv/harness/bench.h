@@ -18,12 +18,19 @@
 
 namespace harness {
 
+// How a planted misprediction is made. The stress model sends a block to a
+// random halfword or ends it at one. The branch model mispredicts a
+// conditional branch, an indirect jump or a return, and the wrong path then
+// follows the code.
+enum class MispredictModel { kStress, kBranch };
+
 struct Options {
   std::string elf;
   std::string commits;
   std::string test;
   bool uoc = true;
   double mispredict = 0;
+  MispredictModel mispredict_model = MispredictModel::kStress;
   unsigned l2_latency = 20;
   double rename_stall = 0;
   uint64_t seed = 1;
@@ -96,6 +103,14 @@ struct Block {
   bool carry = false;       // sequential with a straddler from the block before
   bool bkpt_armed = false;  // an armed address lies in [start - 2, end]
   int path = -1;            // path of its first micro-op taken
+};
+
+// An instruction of a correct-path block, by commit index and halfwords in
+// its window (first is -1 for a straddler carried in).
+struct Span {
+  size_t index;
+  int first;
+  int last;
 };
 
 // Micro-op cache key of a block: window, context, start, end and carry-in.
@@ -179,6 +194,7 @@ class Bench {
   std::function<void(Block&)> on_block;
   std::function<void(const Block&)> on_taken;  // after the model has read the block
   std::function<void(const ModelUop&, const Block&, bool correct)> on_uop;
+  std::function<void(const ModelUop&, const Block&, unsigned path)> on_delivery;  // before any check
   std::function<int(const char* name, int row, int width)> upset_hook;
   std::function<uint64_t()> wrong_path_target;  // replaces the random target of a misprediction
 
@@ -246,6 +262,7 @@ class Bench {
     bool error_any = false;
     int error_beat = -1;
     uint64_t accept = 0;
+    uint64_t generation = 0;  // snoops of its line that L2 had taken when it took the request
   };
   struct ItlbAnswer {
     uint64_t due = 0;
@@ -295,7 +312,17 @@ class Bench {
   void restart_wrong(uint64_t pc);
   void fill_predictor();
   Block next_block();
-  Block correct_block(size_t& commit, uint64_t& start, bool plant);
+  Block correct_block(size_t& commit, uint64_t& start, bool plant, std::vector<Span>* spans_out = nullptr);
+  void prepare_branch_model();
+  struct BranchPoint {
+    size_t span = 0;
+    Flow flow;
+    std::vector<uint64_t> targets;  // other targets of an indirect jump
+  };
+  std::vector<BranchPoint> branch_points(const Block& block, const std::vector<Span>& spans) const;
+  void plant_branch(Block& block, const std::vector<Span>& spans);
+  Block predicted_wrong_block();
+  uint32_t code_at(const Context& context, uint64_t va) const;
   uint64_t wrong_target(uint64_t near, uint64_t avoid_a, uint64_t avoid_b);
   void take_block(Block block);
 
@@ -318,6 +345,20 @@ class Bench {
   void maintenance_update();
   void random_snoop();
   void fill_complete(const Fill& fill);
+
+  // stale delivery
+  struct LineTag {
+    uint64_t line = 0;
+    uint64_t generation = 0;
+  };
+  struct Fetched {
+    uint64_t uid = 0;
+    BlockKey key;
+    std::vector<LineTag> tags;  // the block's own line first
+  };
+  void watch_generations();
+  void check_generation(const ModelUop& uop, const Block& block, unsigned path);
+  uint64_t bytes_generation(uint64_t line) const;
   LineState line_state(uint64_t line) const;
 
   std::unique_ptr<VerilatedContext> context_;
@@ -345,6 +386,17 @@ class Bench {
   Context predict_context_;
   std::deque<Block> offered_;
   uint64_t exec_low_ = 0, exec_high_ = 0;
+
+  // branch model of planted mispredictions
+  bool branch_ready_ = false;
+  IndirectTargets indirect_;
+  double branch_draw_ = 0;         // probability among blocks that can be mispredicted
+  double branch_eligible_ = 0;     // share of such blocks in the whole trace
+  uint64_t branch_blocks_ = 0, branch_planted_ = 0;
+  bool branch_resume_ = false;     // the planted block set where its wrong path goes on
+  uint64_t branch_start_ = 0, branch_first_ = 0;
+  uint64_t wrong_first_ = 0;       // first instruction of the next wrong-path block
+  size_t wrong_commit_ = 0;        // indirect jumps go where they last went before this commit
 
   // FTQ mirror
   std::deque<Block> live_;
@@ -428,6 +480,15 @@ class Bench {
   bool sfence_all_ = false;
   uint16_t sfence_asid_ = 0;
   std::function<void()> fence_done_, sfence_done_;
+
+  // Generations of each PA line: L2 advances a line's generation when it
+  // takes a snoop of it, and a fill carries the generation of its request.
+  std::unordered_map<uint64_t, uint64_t> generation_, acked_generation_, bytes_generation_;
+  uint64_t snoop_generation_ = 0;
+  Fetched fetched_[64];                          // by seq, from the block's window
+  std::map<BlockKey, std::vector<LineTag>> entry_tags_;  // by key, from the build of its valid entry
+  uint64_t builds_seen_ = 0, builds_seen_at_read_ = 0, last_build_cycle_ = 0;
+  uint64_t generation_checks_ = 0;  // micro-ops checked against a snoop already acked
 
   // parity
   uint64_t flips_ = 0;

@@ -8,12 +8,6 @@ namespace {
 
 constexpr uint64_t kVaMask = (uint64_t(1) << 39) - 1;
 
-struct Span {
-  size_t index;
-  int first;  // halfword in the window, -1 for the carried straddler
-  int last;
-};
-
 }  // namespace
 
 // PREDICTOR
@@ -33,6 +27,8 @@ void Bench::restart_wrong(uint64_t pc) {
   offered_.clear();
   mode_ = restart_mode_ = Mode::kWrong;
   wrong_pc_ = restart_pc_ = pc & kVaMask & ~uint64_t(1);
+  wrong_first_ = wrong_pc_;
+  wrong_commit_ = commit_;
   predict_context_ = context_now_;
 }
 
@@ -61,7 +57,7 @@ uint64_t Bench::wrong_target(uint64_t near, uint64_t avoid_a, uint64_t avoid_b) 
 
 // Walks the trace from commit and start. Returns the block the correct path
 // takes and leaves commit and start at the next one.
-Block Bench::correct_block(size_t& commit, uint64_t& start, bool plant) {
+Block Bench::correct_block(size_t& commit, uint64_t& start, bool plant, std::vector<Span>* spans_out) {
   Block block;
   uint64_t window = start >> 5;
   uint64_t base = window << 5;
@@ -135,8 +131,13 @@ Block Bench::correct_block(size_t& commit, uint64_t& start, bool plant) {
     }
     i++;
   }
+  if (spans_out) *spans_out = spans;
 
   // PLANTED MISPREDICTIONS
+  if (plant && options.mispredict > 0 && options.mispredict_model == MispredictModel::kBranch) {
+    plant_branch(block, spans);
+    return block;
+  }
   if (!plant || options.mispredict <= 0 || !random.chance(options.mispredict)) return block;
   int low = int((block.start_pc >> 1) & 15);
   int high = block.taken ? int(block.end_hw) - 1 : 15;
@@ -197,6 +198,13 @@ Block Bench::next_block() {
     } else if (block.leaves) {
       mode_ = Mode::kWrong;
       wrong_pc_ = block.taken ? block.next_pc : ((block.start_pc >> 5) + 1) << 5;
+      wrong_first_ = wrong_pc_;
+      wrong_commit_ = block.cend;
+      if (branch_resume_) {
+        wrong_pc_ = branch_start_;
+        wrong_first_ = branch_first_;
+        branch_resume_ = false;
+      }
     } else if (commit >= trace.size()) {
       mode_ = Mode::kIdle;
     } else {
@@ -206,6 +214,8 @@ Block Bench::next_block() {
     return block;
   }
 
+  if (options.mispredict_model == MispredictModel::kBranch && !wrong_path_target)
+    return predicted_wrong_block();
   Block block;
   block.context = predict_context_;
   block.kind = "wrong path";
@@ -221,6 +231,131 @@ Block Bench::next_block() {
     block.end_hw = 15;
     wrong_pc_ = (base + 32) & kVaMask;
   }
+  return block;
+}
+
+// BRANCH MODEL
+// A block can be mispredicted at a conditional branch (other than one to
+// the next instruction), or at an indirect jump or return that ends it and
+// took another target earlier in the trace. Only such blocks are drawn, with
+// a probability of the rate over their share of the blocks of a walk of
+// the whole trace, so that the rate stays a share of every block.
+uint32_t Bench::code_at(const Context& context, uint64_t va) const {
+  auto halfword = [&](uint64_t at) -> uint32_t {
+    Translation result = translate(context, (at & kVaMask) >> 12);
+    if (result.fault) return 0;
+    return memory.halfword((result.ppn << 12) | (at & 0xfff));
+  };
+  uint32_t low = halfword(va);
+  if (tk::instruction_length(low) == 2) return low;
+  return low | halfword(va + 2) << 16;
+}
+
+std::vector<Bench::BranchPoint> Bench::branch_points(const Block& block, const std::vector<Span>& spans) const {
+  std::vector<BranchPoint> points;
+  for (size_t k = 0; k < spans.size(); k++) {
+    uint64_t pc = trace.pc[spans[k].index];
+    BranchPoint point;
+    point.span = k;
+    point.flow = flow_of(code_at(block.context, pc), pc);
+    if (point.flow.kind == Flow::kBranch && point.flow.target != pc + trace.length[spans[k].index]) {
+      points.push_back(point);
+    } else if (point.flow.kind == Flow::kIndirect && k + 1 == spans.size() && block.taken) {
+      point.targets = indirect_.earlier(pc, spans[k].index, block.next_pc);
+      if (!point.targets.empty()) points.push_back(point);
+    }
+  }
+  return points;
+}
+
+void Bench::prepare_branch_model() {
+  branch_ready_ = true;
+  indirect_.build(trace, [this](uint64_t va) { return code_at(trace.initial, va); });
+  Context saved = predict_context_;
+  predict_context_ = trace.initial;
+  uint64_t blocks = 0, eligible = 0;
+  size_t commit = 0;
+  uint64_t start = trace.pc.empty() ? 0 : trace.pc[0];
+  while (commit < trace.size()) {
+    size_t before = commit;
+    std::vector<Span> spans;
+    Block block = correct_block(commit, start, false, &spans);
+    blocks++;
+    if (!branch_points(block, spans).empty()) eligible++;
+    if (block.leaves) {
+      commit = block.cend;
+      if (commit >= trace.size()) break;
+      start = trace.pc[commit];
+    }
+    if (commit == before && start == block.start_pc) break;
+  }
+  predict_context_ = saved;
+  branch_eligible_ = blocks ? double(eligible) / double(blocks) : 0;
+  branch_draw_ = eligible ? std::min(1.0, options.mispredict / branch_eligible_) : 0;
+}
+
+void Bench::plant_branch(Block& block, const std::vector<Span>& spans) {
+  if (!branch_ready_) prepare_branch_model();
+  branch_blocks_++;
+  std::vector<BranchPoint> points = branch_points(block, spans);
+  if (points.empty() || !random.chance(branch_draw_)) return;
+  branch_planted_++;
+  const BranchPoint& point = points[random.range(0, points.size() - 1)];
+  const Span& span = spans[point.span];
+  uint64_t pc = trace.pc[span.index];
+  uint64_t base = block.start_pc & ~uint64_t(31);
+  block.leaves = true;
+  branch_resume_ = true;
+
+  if (point.flow.kind == Flow::kIndirect) {
+    block.kind = "indirect jump to an earlier target";
+    block.next_pc = point.targets[random.range(0, point.targets.size() - 1)];
+    branch_start_ = branch_first_ = block.next_pc;
+    return;
+  }
+  if (point.span + 1 == spans.size() && block.taken) {
+    // The branch falls through, and the block runs on as predicted.
+    block.kind = "taken branch predicted not taken";
+    uint64_t start = block.start_pc;
+    uint64_t first = pc + trace.length[span.index];
+    block.taken = false;
+    block.end_hw = 15;
+    if (first == base + 32) {
+      branch_start_ = branch_first_ = first;
+      return;
+    }
+    PredictedBlock rest = predict_block(
+        start, first, [this](uint64_t va) { return code_at(predict_context_, va); },
+        [this, &block](uint64_t at, uint64_t& target) { return indirect_.last(at, block.cend, target); });
+    block.end_hw = rest.end_hw;
+    block.taken = rest.taken;
+    block.next_pc = rest.next_pc;
+    branch_start_ = start & kVaMask;
+    branch_first_ = first & kVaMask;
+    return;
+  }
+  block.kind = "branch predicted taken";
+  block.end_hw = unsigned(span.last);
+  block.taken = true;
+  block.next_pc = point.flow.target;
+  block.cend = span.index + 1;
+  branch_start_ = branch_first_ = block.next_pc;
+}
+
+Block Bench::predicted_wrong_block() {
+  uint64_t start = wrong_pc_, first = wrong_first_;
+  PredictedBlock cut = predict_block(
+      start, first, [this](uint64_t va) { return code_at(predict_context_, va); },
+      [this](uint64_t at, uint64_t& target) { return indirect_.last(at, wrong_commit_, target); });
+  Block block;
+  block.context = predict_context_;
+  block.kind = "predicted wrong path";
+  block.start_pc = cut.start_pc;
+  block.end_hw = cut.end_hw;
+  block.taken = cut.taken;
+  block.next_pc = cut.next_pc;
+  wrong_pc_ = start & kVaMask;
+  wrong_first_ = first & kVaMask;
   return block;
 }
 
@@ -304,8 +439,13 @@ void Bench::arm_fill_error(uint64_t line, unsigned beat) { fill_errors_[line] = 
 LineState Bench::line_state(uint64_t line) const {
   auto found = lines_.find(line);
   LineState state = found == lines_.end() ? LineState::kAbsent : found->second;
+  // The victim of a fill under way may already be invalid, so a fill's line
+  // counts toward its set.
   auto set = set_lines_.find(unsigned(line & 255));
-  bool crowded = set != set_lines_.end() && set->second.size() > 4;
+  size_t lines = set == set_lines_.end() ? 0 : set->second.size();
+  for (const Fill& fill : fills_)
+    if ((fill.line & 255) == (line & 255) && (set == set_lines_.end() || !set->second.count(fill.line))) lines++;
+  bool crowded = lines > 4;
   if (state == LineState::kPresent && (crowded || flips_ > 0)) state = LineState::kMaybe;
   return state;
 }
@@ -346,6 +486,7 @@ void Bench::random_snoop() {
 void Bench::l2_update() {
   if (in_.fill) {
     Fill& head = fills_.front();
+    if (!head.poisoned) bytes_generation_[head.line] = head.generation;
     if (head.error_beat == int(head.beats)) head.error_any = true;
     head.beats++;
     if (head.beats == 2) {
@@ -363,6 +504,7 @@ void Bench::l2_update() {
     Fill fill;
     fill.line = out_.l2_req_line;
     fill.accept = cycle_;
+    fill.generation = generation_[fill.line];
     // The snoop's poison step may come after this request, and the design
     // may then drop the fill, although L2 answers it with the new bytes.
     fill.snooped = snoop_open_ && fill.line == snoop_line_;
@@ -402,6 +544,7 @@ void Bench::l2_update() {
     snoop_accept_ = cycle_;
     snoop_fill_seen_ = false;
     snoops_++;
+    snoop_generation_ = ++generation_[snoop_line_];
     LineState state = line_state(snoop_line_);
     note("snoop line " + hex(snoop_line_) +
          (state == LineState::kPresent ? " (present)" : state == LineState::kMaybe ? " (maybe present)" : " (absent)"));
@@ -432,6 +575,8 @@ void Bench::l2_update() {
   if (snoop_open_ && out_.snoop_ack_valid && in_.ack_ready) {
     snoop_open_ = false;
     last_ack_cycle_ = cycle_;
+    uint64_t& acked = acked_generation_[snoop_line_];
+    acked = std::max(acked, snoop_generation_);
     lines_[snoop_line_] = snoop_fill_seen_ ? LineState::kMaybe : LineState::kAbsent;
     for (const Block& block : live_)
       if (snoop_candidates_.count(block.uid)) {
@@ -449,6 +594,100 @@ void Bench::l2_update() {
     fail("snoop of line " + hex(snoop_line_) + " not acked for 5000 cycles");
   }
 
+}
+
+// STALE DELIVERY
+// Every window the instruction cache hands to the aligner is tagged with the
+// generation of the bytes it read, and of the line of a straddler's first
+// halfword carried in from the block before. An entry of the micro-op cache
+// takes the tags of the block it was built from. No micro-op may be
+// delivered from bytes of a generation whose snoop has been acked, and a
+// micro-op's bytes are those of the lines that its instruction spans.
+uint64_t Bench::bytes_generation(uint64_t line) const {
+  if (in_.fill && !fills_.front().poisoned && fills_.front().line == line) return fills_.front().generation;
+  auto found = bytes_generation_.find(line);
+  if (found != bytes_generation_.end()) return found->second;
+  auto current = generation_.find(line);
+  return current == generation_.end() ? 0 : current->second;
+}
+
+void Bench::watch_generations() {
+  if (in_reset_) return;
+  const Vtk_frontend& d = *top_;
+  constexpr unsigned kSeqBits = 6;
+  constexpr unsigned kLineBits = 38;
+  for (unsigned k = 0; k < 2; k++) {
+    if (!((d.mon_window_valid_o >> k) & 1)) continue;
+    unsigned seq = (d.mon_window_seq_o >> (k * kSeqBits)) & 63;
+    uint64_t line = 0;
+    for (unsigned bit = 0; bit < kLineBits; bit++)
+      line |= uint64_t((d.mon_window_line_o[(k * kLineBits + bit) / 32] >> ((k * kLineBits + bit) % 32)) & 1) << bit;
+    const Block* block = live_block(seq);
+    if (!block) continue;  // dropped by a flush in this cycle
+    if (block->fault == kFaultNone && line != block->line)
+      fail("window of block seq " + std::to_string(seq) + " at " + hex(block->start_pc) + " names PA line " +
+           hex(line) + ", its translation gives " + hex(block->line));
+    Fetched fetched;
+    fetched.uid = block->uid;
+    fetched.key = key_of(*block);
+    fetched.tags.push_back({block->line, bytes_generation(block->line)});
+
+    // The straddler's first halfword, from the block before or from the
+    // micro-op cache entry that left it dangling
+    const Block* before = block->carry ? live_block((seq + 63) % 64) : nullptr;
+    if (before && before->line != block->line) {
+      const Fetched& previous = fetched_[before->seq];
+      auto entry = entry_tags_.find(key_of(*before));
+      if (previous.uid == before->uid && !previous.tags.empty())
+        fetched.tags.push_back(previous.tags.front());
+      else if (entry != entry_tags_.end() && !entry->second.empty())
+        fetched.tags.push_back(entry->second.front());
+    }
+    fetched_[seq] = fetched;
+  }
+
+  if (d.mon_build_o) {
+    unsigned seq = d.mon_build_seq_o & 63;
+    const Fetched& fetched = fetched_[seq];
+    if (fetched.uid == 0)
+      fail("a micro-op cache entry became valid for block seq " + std::to_string(seq) +
+           ", whose window the instruction cache never handed over");
+    entry_tags_[fetched.key] = fetched.tags;
+    builds_seen_++;
+    last_build_cycle_ = cycle_;
+  }
+}
+
+void Bench::check_generation(const ModelUop& uop, const Block& block, unsigned path) {
+  if (uop.exc == kExcPageFault || uop.exc == kExcAccessFault) return;
+  const std::vector<LineTag>* tags = nullptr;
+  if (path) {
+    auto entry = entry_tags_.find(key_of(block));
+    if (entry == entry_tags_.end())
+      fail("micro-op " + uop.str() + " from the micro-op cache for block seq " + std::to_string(block.seq) +
+           " at " + hex(block.start_pc) + ", whose key no entry seen since reset was built for");
+    tags = &entry->second;
+  } else if (fetched_[block.seq].uid == block.uid) {
+    tags = &fetched_[block.seq].tags;
+  }
+  if (!tags) return;
+
+  // A tag counts for the micro-ops whose bytes lie in its line, so the
+  // carried straddler's line binds the straddler alone. A partial marker is
+  // decoded from its first halfword.
+  unsigned bytes = uop.exc == kExcPartial ? 2 : uop.length;
+  uint64_t first = line_of(block.context, uop.pc), last = line_of(block.context, uop.pc + bytes - 1);
+  for (const LineTag& tag : *tags) {
+    if (tag.line != first && tag.line != last) continue;
+    auto acked = acked_generation_.find(tag.line);
+    if (acked == acked_generation_.end()) continue;
+    generation_checks_++;
+    if (tag.generation < acked->second)
+      fail("micro-op " + uop.str() + (path ? " from the micro-op cache" : " from the legacy path") +
+           " was built from generation " + std::to_string(tag.generation) + " of line " + hex(tag.line) +
+           ", and the snoop that ended that generation was acked (line at generation " +
+           std::to_string(acked->second) + ")");
+  }
 }
 
 std::vector<Bench::FillView> Bench::l2_outstanding() const {
