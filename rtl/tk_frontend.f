@@ -4,6 +4,9 @@ tk_isa_pkg.sv
 tk_ram_1p.sv
 tk_clock_gate.sv
 tk_regs.sv
+tk_ftq_xlate.sv
+tk_ftq_present.sv
+tk_ftq_resync.sv
 tk_ftq.sv
 tk_icache_arrays.sv
 tk_icache_state.sv

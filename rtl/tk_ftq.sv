@@ -59,73 +59,14 @@ module tk_ftq
 );
 
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
-  localparam int unsigned LOOKUP_PTR_W = INDEX_W + 1;
-  localparam int unsigned XLATE_COUNT_W = $clog2(ITLB_OUTSTANDING + 1);
   localparam int unsigned SLOTS = 2;
   localparam int unsigned VPN_LSB = PAGE_OFFSET_W - WINDOW_OFFSET_W;  // page within a window
   localparam int unsigned LINE_LSB = LINE_OFFSET_W - WINDOW_OFFSET_W;  // line within a window
   localparam seq_t FREE_FOR_READY = seq_t'(ENTRIES - PRED_WIDTH);
-  localparam logic [XLATE_COUNT_W-1:0] OUTSTANDING_MAX = XLATE_COUNT_W'(ITLB_OUTSTANDING);
 
   typedef logic [INDEX_W-1:0] index_t;
-  typedef logic [LOOKUP_PTR_W-1:0] lookup_ptr_t;
-  typedef logic [XLATE_COUNT_W-1:0] xlate_count_t;
-
-  typedef struct packed {
-    va_window_t window;
-    halfword_t  start_hw;
-    halfword_t  end_hw;
-    logic       taken;
-    logic       sequential;
-    va_t        target;      // predicted next pc when taken
-  } block_t;
-
-  typedef struct packed {
-    ppn_t   ppn;
-    fault_e fault;
-  } xlate_t;
-
-  localparam halfword_t LAST_HALFWORD = halfword_t'(HALFWORDS - 1);
-
-  // BREAKPOINT MASK
-  // Bit 0 stands for the straddler start at window base - 2, which lies in the
-  // previous window, so it is matched through the window after each address.
-  function automatic logic [BKPT_MASK_W-1:0] window_bkpt_mask(
-      input va_window_t window, input bkpt_t [BKPT_COUNT-1:0] bkpt,
-      input va_window_t [BKPT_COUNT-1:0] next_window);
-    logic [BKPT_MASK_W-1:0] mask;
-    mask = '0;
-    for (int unsigned k = 0; k < BKPT_COUNT; k++) begin
-      if (bkpt[k].enable && bkpt[k].addr[VA_W-1:WINDOW_OFFSET_W] == window) begin
-        for (int unsigned h = 0; h < HALFWORDS; h++) begin
-          if (bkpt[k].addr[WINDOW_OFFSET_W-1:1] == halfword_t'(h)) begin
-            mask[h+1] = 1'b1;
-          end
-        end
-      end
-      if (bkpt[k].enable && next_window[k] == window &&
-          bkpt[k].addr[WINDOW_OFFSET_W-1:1] == LAST_HALFWORD) begin
-        mask[0] = 1'b1;
-      end
-    end
-    return mask;
-  endfunction
-
-  // Mask bits start_hw .. end_hw + 1, the addresses from block start - 2 to
-  // the block's last halfword
-  function automatic logic [BKPT_MASK_W-1:0] block_bkpt_range(input halfword_t start_hw,
-                                                              input halfword_t end_hw);
-    logic [BKPT_MASK_W-1:0] low;
-    logic [BKPT_MASK_W-1:0] high;
-    low  = {BKPT_MASK_W{1'b1}} << start_hw;
-    high = {BKPT_MASK_W{1'b1}} >> (LAST_HALFWORD - end_hw);
-    return low & high;
-  endfunction
-
-  function automatic logic windows_pair(input pa_window_t older, input pa_window_t younger);
-    return older[PA_WINDOW_W-1:LINE_LSB] == younger[PA_WINDOW_W-1:LINE_LSB] ||
-        (older[LINE_LSB] != younger[LINE_LSB] && older[0] != younger[0]);
-  endfunction
+  typedef ftq_block_t block_t;
+  typedef ftq_xlate_t xlate_t;
 
   // PARAMETER CHECKS
   if (ENTRIES < 4 || ENTRIES > (1 << (SEQ_W - 1)) || (ENTRIES & (ENTRIES - 1)) != 0)
@@ -149,7 +90,6 @@ module tk_ftq
   seq_t present_q;  // next block for the presentation stage
   seq_t present_d;
   seq_t occupancy;
-  seq_t queued;  // blocks not yet presented
   logic ready_q;
   logic ready_d;
 
@@ -167,7 +107,6 @@ module tk_ftq
   logic enq_accept;
   logic [PRED_WIDTH-1:0] enq_valid;
   logic [PRED_WIDTH-1:0] enq_reuse;
-  logic [PRED_WIDTH-1:0] enq_leader;
   logic [PRED_WIDTH-1:0] enq_translated;
   seq_t [PRED_WIDTH-1:0] enq_seq;
   vpn_t [PRED_WIDTH-1:0] enq_vpn;
@@ -182,84 +121,25 @@ module tk_ftq
   va_window_t prev_window_q;
   logic page_valid_q;  // translation of the previous block may be reused
 
-  // LATEST LOOKUP
-  index_t leader_q;
-  logic leader_done_q;
-  xlate_t leader_xlate_q;
-  logic leader_hit;
-  logic leader_done;
-  xlate_t leader_xlate;
-
-  // ITLB REQUESTS AND RESPONSES
-  index_t lookup_index_q[ENTRIES];
-  lookup_ptr_t lookup_tail_q;
-  lookup_ptr_t lookup_req_q;
-  lookup_ptr_t lookup_resp_q;
-  lookup_ptr_t lookup_second;
-  xlate_count_t outstanding_q;
-  xlate_count_t outstanding_d;
-  xlate_count_t stale_q;  // responses still owed for requests made before a flush
-  xlate_count_t stale_d;
-  logic req_fire;
-  index_t req_index;
+  // TRANSLATION
+  index_t [PRED_WIDTH-1:0] enq_index;
+  vpn_t [ENTRIES-1:0] ring_vpn;
   logic resp_live;
   index_t resp_leader;
   xlate_t resp_xlate;
 
-  // PRESENTATION
-  fetch_t slot_q[SLOTS];
-  fetch_t slot_d[SLOTS];
-  logic [SLOTS-1:0] slot_valid_q;
-  logic [SLOTS-1:0] slot_valid_d;
-  logic [SLOTS-1:0] read_avail;
-  seq_t [SLOTS-1:0] read_seq;
+  // PRESENTATION READ PORTS
   index_t [SLOTS-1:0] read_index;
   block_t [SLOTS-1:0] read_block;
   xlate_t [SLOTS-1:0] read_xlate;
-  logic [SLOTS-1:0] read_faulted;
-  fetch_t [SLOTS-1:0] read_fetch;
-  logic [SLOTS-1:0][BKPT_MASK_W-1:0] read_bkpt_mask;
-  logic [SLOTS-1:0] read_legacy_only;
-  va_window_t [BKPT_COUNT-1:0] bkpt_next_window;
+  logic [SLOTS-1:0] read_translated;
   index_t third_index;
   pa_window_t third_pa_window;
-  logic third_pairable;
-  logic pair_read01;
-  logic pair_read12;
-  logic pair_slot0_read0;
-  logic pair_slot1_read0;
-  logic [SLOTS-1:0] take;
-  logic stop_q;  // a faulted block was presented
-  logic stop_d;
 
-  // REFILL OUTCOMES
-  localparam int unsigned OUTCOMES = SLOTS + 1;  // U1 takes none, one or both slots
-
-  logic [OUTCOMES-1:0][SLOTS-1:0] outcome_kept;
-  logic [OUTCOMES-1:0][SLOTS-1:0] outcome_read;
-  logic [OUTCOMES-1:0][SLOTS-1:0] outcome_valid;
-  fetch_t outcome_slot[OUTCOMES][SLOTS];
-  seq_t [OUTCOMES-1:0] outcome_present;
-  logic [OUTCOMES-1:0] outcome_stop;
-
-  // DELIVERY AND RESYNC
+  // DELIVERY AND SNOOP CHECK
   logic deliver_live;
-  va_window_t deliver_window;
-  halfword_t deliver_end_hw;
-  logic deliver_taken;
-  va_t deliver_target;
-  logic deliver_inside;
-  va_t deliver_successor;
-  logic delivered_q;
-  va_t resume_pc_q;  // oldest instruction not yet delivered
-  va_t resume_pc_d;
-  logic resync_valid_q;
-  logic resync_valid_d;
-
-  // SNOOP CHECK
+  index_t deliver_index;
   logic [ENTRIES-1:0] snoop_match;
-  logic snoop_hit_q;
-  logic snoop_hit_d;
 
   // CONTEXT REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -284,6 +164,7 @@ module tk_ftq
   always_comb begin
     for (int unsigned k = 0; k < PRED_WIDTH; k++) begin
       enq_seq[k]            = tail_q + seq_t'(k);
+      enq_index[k]          = enq_seq[k][INDEX_W-1:0];
       enq_vpn[k]            = pred_block_i[k].start_pc[VA_W-1:PAGE_OFFSET_W];
       enq_block[k].window   = pred_block_i[k].start_pc[VA_W-1:WINDOW_OFFSET_W];
       enq_block[k].start_hw = pred_block_i[k].start_pc[WINDOW_OFFSET_W-1:1];
@@ -301,32 +182,6 @@ module tk_ftq
   assign enq_reuse[0] = page_valid_q && !sfence_i &&
       enq_vpn[0] == prev_window_q[VA_WINDOW_W-1:VPN_LSB];
   assign enq_reuse[1] = enq_vpn[1] == enq_vpn[0];
-  assign enq_leader = enq_valid & ~enq_reuse;
-
-  // Translation taken at enqueue
-  // A block that reuses a lookup still in flight joins its group and is written
-  // by the response. A response arriving this cycle is forwarded.
-  assign leader_hit = resp_live && resp_leader == leader_q;
-  assign leader_done = leader_done_q | leader_hit;
-  assign leader_xlate = leader_done_q ? leader_xlate_q : resp_xlate;
-
-  always_comb begin
-    enq_translated[0] = 1'b0;
-    enq_group[0]      = enq_seq[0][INDEX_W-1:0];
-    enq_xlate[0]      = leader_xlate;
-    if (enq_reuse[0]) begin
-      enq_translated[0] = leader_done;
-      enq_group[0]      = leader_q;
-    end
-
-    enq_translated[1] = 1'b0;
-    enq_group[1]      = enq_seq[1][INDEX_W-1:0];
-    enq_xlate[1]      = enq_xlate[0];
-    if (enq_reuse[1]) begin
-      enq_translated[1] = enq_translated[0];
-      enq_group[1]      = enq_group[0];
-    end
-  end
 
   // Previous block and page
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -352,30 +207,9 @@ module tk_ftq
     end
   end
 
-  // Latest lookup
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      leader_done_q <= 1'b0;
-    end else if (enq_valid[0]) begin
-      leader_done_q <= enq_translated[enq_last];
-    end else if (leader_hit) begin
-      leader_done_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (enq_valid[0]) begin
-      leader_q       <= enq_group[enq_last];
-      leader_xlate_q <= enq_xlate[enq_last];
-    end else if (leader_hit) begin
-      leader_xlate_q <= resp_xlate;
-    end
-  end
-
   // POINTERS
   assign tail_d = tail_q + seq_t'(enq_valid[0]) + seq_t'(enq_valid[1]);
   assign occupancy = tail_q - head_q;
-  assign queued = tail_q - present_q;
 
   always_comb begin
     head_d = head_q;
@@ -447,267 +281,85 @@ module tk_ftq
     end
   end
 
-  // ITLB REQUESTS
-  // Each lookup block is queued by ring index. Requests go out in that order,
-  // and the in-order responses are matched to the same list.
-  assign lookup_second = lookup_tail_q + lookup_ptr_t'(enq_leader[0]);
-
-  always_ff @(posedge clk_i) begin
-    if (enq_leader[0]) begin
-      lookup_index_q[lookup_tail_q[INDEX_W-1:0]] <= enq_seq[0][INDEX_W-1:0];
-    end
-    if (enq_leader[1]) begin
-      lookup_index_q[lookup_second[INDEX_W-1:0]] <= enq_seq[1][INDEX_W-1:0];
-    end
+  // TRANSLATION
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_ring_vpn
+    assign ring_vpn[i] = block_q[i].window[VA_WINDOW_W-1:VPN_LSB];
   end
 
-  assign itlb_req_valid_o = lookup_req_q != lookup_tail_q && outstanding_q < OUTSTANDING_MAX;
-  assign req_index = lookup_index_q[lookup_req_q[INDEX_W-1:0]];
-  assign itlb_req_vpn_o = block_q[req_index].window[VA_WINDOW_W-1:VPN_LSB];
-  assign itlb_req_asid_o = context_asid_q;
-  assign itlb_req_xlate_o = context_xlate_q;
-  assign req_fire = itlb_req_valid_o & itlb_req_ready_i;
-
-  // ITLB RESPONSES
-  // Requests accepted before a flush are still answered, so their responses
-  // are counted off and dropped.
-  assign resp_live = itlb_resp_valid_i && stale_q == '0;
-  assign resp_leader = lookup_index_q[lookup_resp_q[INDEX_W-1:0]];
-  assign resp_xlate.ppn = itlb_resp_ppn_i;
-  assign resp_xlate.fault = itlb_resp_fault_i;
-
-  assign outstanding_d = outstanding_q + xlate_count_t'(req_fire) -
-      xlate_count_t'(itlb_resp_valid_i);
-
-  always_comb begin
-    stale_d = stale_q;
-    if (flush_i) begin
-      stale_d = outstanding_d;
-    end else if (itlb_resp_valid_i && stale_q != '0) begin
-      stale_d = stale_q - xlate_count_t'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_tail_q <= '0;
-      lookup_req_q  <= '0;
-      lookup_resp_q <= '0;
-      outstanding_q <= '0;
-      stale_q       <= '0;
-    end else begin
-      outstanding_q <= outstanding_d;
-      stale_q       <= stale_d;
-      if (flush_i) begin
-        lookup_tail_q <= '0;
-        lookup_req_q  <= '0;
-        lookup_resp_q <= '0;
-      end else begin
-        lookup_tail_q <= lookup_second + lookup_ptr_t'(enq_leader[1]);
-        lookup_req_q  <= lookup_req_q + lookup_ptr_t'(req_fire);
-        lookup_resp_q <= lookup_resp_q + lookup_ptr_t'(resp_live);
-      end
-    end
-  end
+  tk_ftq_xlate #(
+      .ENTRIES(ENTRIES)
+  ) u_xlate (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .enq_valid_i      (enq_valid),
+      .enq_reuse_i      (enq_reuse),
+      .enq_index_i      (enq_index),
+      .enq_translated_o (enq_translated),
+      .enq_group_o      (enq_group),
+      .enq_xlate_o      (enq_xlate),
+      .ring_vpn_i       (ring_vpn),
+      .resp_live_o      (resp_live),
+      .resp_leader_o    (resp_leader),
+      .resp_xlate_o     (resp_xlate),
+      .context_asid_i   (context_asid_q),
+      .context_xlate_i  (context_xlate_q),
+      .itlb_req_valid_o (itlb_req_valid_o),
+      .itlb_req_ready_i (itlb_req_ready_i),
+      .itlb_req_vpn_o   (itlb_req_vpn_o),
+      .itlb_req_asid_o  (itlb_req_asid_o),
+      .itlb_req_xlate_o (itlb_req_xlate_o),
+      .itlb_resp_valid_i(itlb_resp_valid_i),
+      .itlb_resp_ppn_i  (itlb_resp_ppn_i),
+      .itlb_resp_fault_i(itlb_resp_fault_i)
+  );
 
   // PRESENTATION READ PORTS
-  // The two oldest blocks not yet presented are read from the ring. The second
-  // is taken only behind the first, and nothing follows a faulted block.
-  for (genvar k = 0; k < BKPT_COUNT; k++) begin : g_bkpt_window
-    assign bkpt_next_window[k] = bkpt_i[k].addr[VA_W-1:WINDOW_OFFSET_W] + va_window_t'(1);
-  end
-
+  // The two oldest blocks not yet presented, and the block after them for the
+  // second one's pair flag
   for (genvar k = 0; k < SLOTS; k++) begin : g_read
-    assign read_seq[k] = present_q + seq_t'(k);
-    assign read_index[k] = read_seq[k][INDEX_W-1:0];
+    assign read_index[k] = present_q[INDEX_W-1:0] + index_t'(k);
     assign read_block[k] = block_q[read_index[k]];
     assign read_xlate[k] = entry_xlate_q[read_index[k]];
-    assign read_faulted[k] = read_xlate[k].fault != FAULT_NONE;
-
-    assign read_bkpt_mask[k] = window_bkpt_mask(read_block[k].window, bkpt_i, bkpt_next_window);
-    assign read_legacy_only[k] = |(read_bkpt_mask[k] & block_bkpt_range(
-        read_block[k].start_hw, read_block[k].end_hw
-    ));
-
-    always_comb begin
-      read_fetch[k].seq            = read_seq[k];
-      read_fetch[k].va_window      = read_block[k].window;
-      read_fetch[k].pa_window      = {read_xlate[k].ppn, read_block[k].window[VPN_LSB-1:0]};
-      read_fetch[k].start_hw       = read_block[k].start_hw;
-      read_fetch[k].end_hw         = read_block[k].end_hw;
-      read_fetch[k].taken          = read_block[k].taken;
-      read_fetch[k].sequential     = read_block[k].sequential;
-      read_fetch[k].bkpt_mask      = read_bkpt_mask[k];
-      read_fetch[k].fault          = read_xlate[k].fault;
-      read_fetch[k].legacy_only    = read_legacy_only[k];
-      read_fetch[k].asid           = context_asid_q;
-      read_fetch[k].xlate          = context_xlate_q;
-      read_fetch[k].pair_next      = 1'b0;
-      read_fetch[k].after_uoc      = 1'b0;
-      read_fetch[k].uoc_carry      = 1'b0;
-      read_fetch[k].uoc_carry_bits = '0;
-      read_fetch[k].uoc_carry_ptr  = '0;
-    end
+    assign read_translated[k] = translated_q[read_index[k]];
   end
 
-  assign read_avail[0] = !stop_q && queued != '0 && translated_q[read_index[0]];
-  assign read_avail[1] = read_avail[0] && !read_faulted[0] && queued > seq_t'(1) &&
-      translated_q[read_index[1]];
-
-  // PAIR FLAG
-  // A block's pair flag is set when it is loaded into a slot, from its own
-  // physical window and that of the next block, which is read one port
-  // further. Two blocks pair in I1 when they lie in one line, or their lines
-  // differ in set parity (PA bit 6) and their windows in data bank (PA bit
-  // 5). A block kept in slot 0 is compared again with the block loaded behind
-  // it. Its next block may not have been translated when the flag was first
-  // formed, and a flag left clear then would lose the pair for good.
   assign third_index = present_q[INDEX_W-1:0] + index_t'(2);
   assign third_pa_window = {
     entry_xlate_q[third_index].ppn, block_q[third_index].window[VPN_LSB-1:0]
   };
-  assign third_pairable = queued > seq_t'(2) && translated_q[third_index] &&
-      entry_xlate_q[third_index].fault == FAULT_NONE;
-  assign pair_read01 = read_avail[1] && !read_faulted[1] && windows_pair(
-      read_fetch[0].pa_window, read_fetch[1].pa_window
-  );
-  assign pair_read12 = read_avail[1] && !read_faulted[1] && third_pairable && windows_pair(
-      read_fetch[1].pa_window, third_pa_window
-  );
-  assign pair_slot0_read0 = read_avail[0] && !read_faulted[0] && slot_q[0].fault == FAULT_NONE &&
-      windows_pair(
-      slot_q[0].pa_window, read_fetch[0].pa_window
-  );
-  assign pair_slot1_read0 = read_avail[0] && !read_faulted[0] && slot_q[1].fault == FAULT_NONE &&
-      windows_pair(
-      slot_q[1].pa_window, read_fetch[0].pa_window
+
+  // PRESENTATION
+  tk_ftq_present u_present (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush_i),
+      .tail_i            (tail_q),
+      .present_seq_i     (present_q),
+      .present_seq_o     (present_d),
+      .read_block_i      (read_block),
+      .read_xlate_i      (read_xlate),
+      .read_translated_i (read_translated),
+      .third_pa_window_i (third_pa_window),
+      .third_translated_i(translated_q[third_index]),
+      .third_fault_i     (entry_xlate_q[third_index].fault),
+      .context_asid_i    (context_asid_q),
+      .context_xlate_i   (context_xlate_q),
+      .bkpt_i            (bkpt_i),
+      .present_valid_o   (present_valid_o),
+      .present_o         (present_o),
+      .present_take_i    (present_take_i)
   );
 
-  // PRESENTATION SLOTS
-  // Both slots are shown to U1, slot 0 oldest. U1 takes slot 0 or both, and
-  // the slots left are refilled in order from the read ports.
-  assign present_valid_o = slot_valid_q;
-  assign present_o[0] = slot_q[0];
-  assign present_o[1] = slot_q[1];
   assign next_seq_o = tail_q;
-  assign take = present_take_i & slot_valid_q;
 
-  // Every refill U1 can ask for is formed from flops, and U1's take only
-  // selects one of them. Outcome n is the refill after the n oldest slots
-  // were taken.
-  for (genvar n = 0; n < OUTCOMES; n++) begin : g_outcome
-    localparam logic [SLOTS-1:0] TAKEN_MASK = SLOTS'((1 << n) - 1);
-
-    assign outcome_kept[n] = slot_valid_q & ~TAKEN_MASK;
-
-    always_comb begin
-      outcome_slot[n]  = slot_q;
-      outcome_valid[n] = slot_valid_q;
-      outcome_read[n]  = '0;
-      if (outcome_kept[n] == 2'b01 || outcome_kept[n] == 2'b10) begin
-        outcome_slot[n][0]           = outcome_kept[n][0] ? slot_q[0] : slot_q[1];
-        outcome_slot[n][0].pair_next = outcome_kept[n][0] ? pair_slot0_read0 : pair_slot1_read0;
-        outcome_valid[n][0]          = 1'b1;
-        outcome_slot[n][1]           = read_fetch[0];
-        outcome_slot[n][1].pair_next = pair_read01;
-        outcome_valid[n][1]          = read_avail[0];
-        outcome_read[n]              = {1'b0, read_avail[0]};
-      end else if (outcome_kept[n] == 2'b00) begin
-        outcome_slot[n][0]           = read_fetch[0];
-        outcome_slot[n][0].pair_next = pair_read01;
-        outcome_valid[n][0]          = read_avail[0];
-        outcome_slot[n][1]           = read_fetch[1];
-        outcome_slot[n][1].pair_next = pair_read12;
-        outcome_valid[n][1]          = read_avail[1];
-        outcome_read[n]              = read_avail;
-      end else begin
-        outcome_slot[n][1].pair_next = pair_slot1_read0;
-      end
-    end
-
-    assign outcome_present[n] = present_q + seq_t'(outcome_read[n][0]) + seq_t'(outcome_read[n][1]);
-    assign outcome_stop[n] = stop_q | (|(outcome_read[n] & read_faulted));
-  end
-
-  // TAKE SELECT
-  always_comb begin
-    if (take[1]) begin
-      slot_d       = outcome_slot[2];
-      slot_valid_d = outcome_valid[2];
-      present_d    = outcome_present[2];
-      stop_d       = outcome_stop[2];
-    end else if (take[0]) begin
-      slot_d       = outcome_slot[1];
-      slot_valid_d = outcome_valid[1];
-      present_d    = outcome_present[1];
-      stop_d       = outcome_stop[1];
-    end else begin
-      slot_d       = outcome_slot[0];
-      slot_valid_d = outcome_valid[0];
-      present_d    = outcome_present[0];
-      stop_d       = outcome_stop[0];
-    end
-
-    if (flush_i) begin
-      slot_valid_d = '0;
-      present_d    = tail_q;
-      stop_d       = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_valid_q <= '0;
-      stop_q       <= 1'b0;
-    end else begin
-      slot_valid_q <= slot_valid_d;
-      stop_q       <= stop_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    slot_q <= slot_d;
-  end
-
-  // DELIVERY
-  // The resume pc follows the delivered pointer. Until something is delivered
-  // it is the first block's start, or the redirect or resync pc.
-  assign deliver_live = deliver_valid_i & ~flush_i;
-  assign deliver_window = block_q[deliver_i.seq[INDEX_W-1:0]].window;
-  assign deliver_end_hw = block_q[deliver_i.seq[INDEX_W-1:0]].end_hw;
-  assign deliver_taken = block_q[deliver_i.seq[INDEX_W-1:0]].taken;
-  assign deliver_target = block_q[deliver_i.seq[INDEX_W-1:0]].target;
-  assign deliver_inside = deliver_i.next_pc[VA_W-1:WINDOW_OFFSET_W] == deliver_window &&
-      deliver_i.next_pc[WINDOW_OFFSET_W-1:1] <= deliver_end_hw;
-  assign deliver_successor = deliver_taken ? deliver_target :
-      {deliver_window + va_window_t'(1), WINDOW_OFFSET_W'(0)};
-
-  always_comb begin
-    resume_pc_d = resume_pc_q;
-    if (flush_i) begin
-      resume_pc_d = redirect_valid_i ? redirect_pc_i : resume_pc_q;
-    end else if (deliver_live) begin
-      resume_pc_d = deliver_inside ? deliver_i.next_pc : deliver_successor;
-    end else if (!delivered_q && occupancy == '0 && enq_valid[0]) begin
-      resume_pc_d = pred_block_i[0].start_pc;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      delivered_q <= 1'b0;
-      resume_pc_q <= '0;
-    end else begin
-      delivered_q <= !flush_i && (delivered_q || deliver_live);
-      resume_pc_q <= resume_pc_d;
-    end
-  end
-
-  // SNOOP CHECK
-  // A flush in the compare cycle empties the queue, so its hit is dropped.
+  // DELIVERY AND RESYNC
   // A block whose translation has not returned may lie on the snooped line,
   // so it counts as a match. Its micro-ops then always come from a fetch after
   // the resync, never from one that straddles the snoop.
+  assign deliver_live = deliver_valid_i & ~flush_i;
+  assign deliver_index = deliver_i.seq[INDEX_W-1:0];
+
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       snoop_match[i] = retained[i] && (!translated_q[i] ||
@@ -716,45 +368,42 @@ module tk_ftq
     end
   end
 
-  assign snoop_hit_d = snoop_check_valid_i && !flush_i && |snoop_match;
-
-  // RESYNC
-  // Requesters hold their level until they see the pulse, so a request is not
-  // taken again in the pulse cycle.
-  assign resync_valid_d = (resync_req_i | snoop_hit_d) & ~resync_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snoop_hit_q    <= 1'b0;
-      resync_valid_q <= 1'b0;
-    end else begin
-      snoop_hit_q    <= snoop_hit_d;
-      resync_valid_q <= resync_valid_d;
-    end
-  end
-
-  // PENDING BLOCKS
-  // The head is the block of the last micro-op taken, so every younger
-  // retained block has had nothing taken. Before the first micro-op taken
-  // since a flush, every retained block counts. The head's own remaining
-  // micro-ops are not counted, because the head stays retained after its
-  // last one is taken until a younger block delivers.
-  assign pending_o = delivered_q ? occupancy > seq_t'(1) : occupancy != '0;
-
-  assign snoop_check_hit_o = snoop_hit_q;
-  assign resync_valid_o = resync_valid_q;
-  assign resync_pc_o = resume_pc_q;
+  tk_ftq_resync #(
+      .ENTRIES(ENTRIES)
+  ) u_resync (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush_i),
+      .redirect_valid_i   (redirect_valid_i),
+      .redirect_pc_i      (redirect_pc_i),
+      .enq_valid_i        (enq_valid[0]),
+      .enq_pc_i           (pred_block_i[0].start_pc),
+      .occupancy_i        (occupancy),
+      .deliver_live_i     (deliver_live),
+      .deliver_next_pc_i  (deliver_i.next_pc),
+      .deliver_window_i   (block_q[deliver_index].window),
+      .deliver_end_hw_i   (block_q[deliver_index].end_hw),
+      .deliver_taken_i    (block_q[deliver_index].taken),
+      .deliver_target_i   (block_q[deliver_index].target),
+      .pending_o          (pending_o),
+      .snoop_check_valid_i(snoop_check_valid_i),
+      .snoop_match_i      (snoop_match),
+      .snoop_check_hit_o  (snoop_check_hit_o),
+      .resync_req_i       (resync_req_i),
+      .resync_valid_o     (resync_valid_o),
+      .resync_pc_o        (resync_pc_o)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   seq_t issue_expect_q;
   logic fault_issued_q;
   seq_t issue_ptr;
-  seq_t slots_end;
+  logic [SLOTS-1:0] take;
   logic [PRED_WIDTH-1:0] pred_shape_ok;
   va_t [PRED_WIDTH-1:0] sequential_pc;
-  logic [VPN_W+ASID_W:0] itlb_request;
-  fetch_t present_held;  // slot 0 without its pair flag, which may rise while it waits
+
+  assign take = present_take_i & present_valid_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -770,16 +419,9 @@ module tk_ftq
     end
   end
 
-  assign issue_ptr = slot_valid_q[0] ? slot_q[0].seq : present_q;
-  assign slots_end = slot_q[0].seq + seq_t'(slot_valid_q[0]) + seq_t'(slot_valid_q[1]);
+  assign issue_ptr = present_valid_o[0] ? present_o[0].seq : present_q;
   assign sequential_pc[0] = {prev_window_q + va_window_t'(1), WINDOW_OFFSET_W'(0)};
   assign sequential_pc[1] = {enq_block[0].window + va_window_t'(1), WINDOW_OFFSET_W'(0)};
-  assign itlb_request = {itlb_req_vpn_o, itlb_req_asid_o, itlb_req_xlate_o};
-
-  always_comb begin
-    present_held = present_o[0];
-    present_held.pair_next = 1'b0;
-  end
 
   // Predictor contract
   for (genvar k = 0; k < PRED_WIDTH; k++) begin : g_pred_check
@@ -803,54 +445,18 @@ module tk_ftq
   // Queue pointers
   `TK_ASSERT(OccupancyBound, occupancy <= seq_t'(ENTRIES))
   `TK_ASSERT(PresentInQueue, present_q - head_q <= occupancy)
-  `TK_ASSERT(SlotsInOrder,
-             slot_valid_q[1] |-> slot_valid_q[0] && slot_q[1].seq == slot_q[0].seq + seq_t'(1))
-  `TK_ASSERT(SlotsBehindPresent, slot_valid_q[0] |-> slots_end == present_q)
 
-  // Presentation
-  `TK_ASSERT(TakeOnlyPresented, (present_take_i & ~present_valid_o) == '0)
-  `TK_ASSERT(TakeSecondWithFirst, present_take_i[1] |-> present_take_i[0])
-  `TK_ASSERT(PresentHold, present_valid_o[0] && !take[0] && !flush_i |=> present_valid_o[0])
-  `TK_ASSERT(PresentStable, present_valid_o[0] && !take[0] && !flush_i |=> $stable(present_held))
-  `TK_ASSERT(
-      PairFlagOnlyRises,
-      present_valid_o[0] && !take[0] && !flush_i && present_o[0].pair_next |=> present_o[0].pair_next)
+  // Issue order
   `TK_ASSERT(TakeInOrder, take[0] |-> present_o[0].seq == issue_expect_q)
   `TK_ASSERT(TakeNoneAfterFault, take[0] |-> !fault_issued_q)
-  `TK_ASSERT(SecondNotAfterFault, present_valid_o[1] |-> present_o[0].fault == FAULT_NONE)
-  `TK_ASSERT(
-      PairFlagMatchesNext,
-      present_valid_o == 2'b11 |-> present_o[0].pair_next == (present_o[1].fault == FAULT_NONE && windows_pair(
-      present_o[0].pa_window, present_o[1].pa_window)))
-  `TK_ASSERT(PairFlagNoFault,
-             present_valid_o[0] && present_o[0].pair_next |-> present_o[0].fault == FAULT_NONE)
-  `TK_ASSERT_KNOWN(PresentValidKnown, present_valid_o)
-
-  // ITLB
-  `TK_ASSERT(ItlbHold, itlb_req_valid_o && !itlb_req_ready_i && !flush_i |=> itlb_req_valid_o)
-  `TK_ASSERT(ItlbStable, itlb_req_valid_o && !itlb_req_ready_i && !flush_i |=> $stable(itlb_request
-                                                                                          ))
-  `TK_ASSERT(ItlbRespRequested, itlb_resp_valid_i |-> outstanding_q != '0)
-  `TK_ASSERT(ItlbRespLookup, resp_live |-> lookup_resp_q != lookup_req_q)
-  `TK_ASSERT(ItlbOutstandingBound, outstanding_q <= OUTSTANDING_MAX && stale_q <= outstanding_q)
-  `TK_ASSERT_KNOWN(ItlbValidKnown, itlb_req_valid_o)
 
   // Release
   `TK_ASSERT(DeliverNotInFlush, deliver_valid_i |-> !flush_i)
   `TK_ASSERT(DeliverIssued, deliver_live |-> deliver_i.seq - head_q < issue_ptr - head_q)
-
-  // Resync
-  `TK_ASSERT(ResyncPulse, resync_valid_o |=> !resync_valid_o)
-  `TK_ASSERT_KNOWN(ResyncValidKnown, resync_valid_o)
-  `TK_ASSERT_KNOWN(SnoopHitKnown, snoop_check_hit_o)
   `TK_ASSERT_KNOWN(PredReadyKnown, pred_ready_o)
 
   `TK_COVER(CoverTwoBlocks, enq_valid[1])
-  `TK_COVER(CoverReuseInFlight, enq_valid[0] && enq_reuse[0] && !leader_done)
-  `TK_COVER(CoverStaleResponse, itlb_resp_valid_i && stale_q != '0)
-  `TK_COVER(CoverSnoopHit, snoop_hit_q)
   `TK_COVER(CoverFaultIssued, take[0] && present_o[0].fault != FAULT_NONE)
-  `TK_COVER(CoverTakeBoth, take == 2'b11)
 `endif
 
 endmodule

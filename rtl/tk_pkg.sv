@@ -346,6 +346,21 @@ package tk_pkg;
     va_t next_pc;  // predicted target when taken
   } pred_block_t;
 
+  // FTQ ENTRY
+  typedef struct packed {
+    va_window_t window;
+    halfword_t start_hw;
+    halfword_t end_hw;
+    logic taken;
+    logic sequential;
+    va_t target;  // predicted next pc when taken
+  } ftq_block_t;
+
+  typedef struct packed {
+    ppn_t   ppn;
+    fault_e fault;
+  } ftq_xlate_t;
+
   // INSTRUCTION CACHE POINTER
   typedef struct packed {
     logic [IC_SET_W-1:0] set;
