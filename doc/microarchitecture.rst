@@ -254,16 +254,17 @@ write.
 Aligner
 -------
 
-The aligner turns windows into decode groups in two stages. Stage P marks
-the instructions of up to two windows and writes them into the instruction
-queue, and stage X forms the next group from the head of that queue. The
-fetch buffer in front of P holds every window the cache holds a credit for
+The aligner turns windows into decode groups in three stages. Stage P marks
+the instructions of up to two windows and loads them into a stage register,
+stage W writes the registered windows into the instruction queue, and stage
+X forms the next group from the head of that queue. The fetch buffer in
+front of P holds every window the cache holds a credit for
 (``FETCH_BUF_DEPTH``), so the cache never waits on a ready.
 
 .. code-block:: text
 
-   window[0..1] ─► fetch buffer ─► P: boundaries, carry select, ranks ─► instruction queue ─► X: group ─► slots
-                   (ring, bypass)     (window 0, window 1 x 2 carries)     (16 slot_t flops)
+   window[0..1] ─► fetch buffer ─► P: boundaries, carry select, ranks ─► stage register ─► W: room, write ─► instruction queue ─► X: group ─► slots
+                   (ring, bypass)     (window 0, window 1 x 2 carries)   (2 marked windows)                   (16 slot_t flops)
 
 Fetch buffer
 ~~~~~~~~~~~~
@@ -278,9 +279,11 @@ and the arriving windows. The pops are known only at the end of P, so the
 next picks and flags are found beforehand for every pop count (0, 1 or 2)
 from the pointer, the count and the pushes, and the pops select one set.
 
-A window's credit returns in the cycle after P retires it, one bit per
-window. Two credits can come back in one cycle even when the cache sends one
-window per cycle, because two buffered windows can retire together.
+A window's credit returns in the cycle after P retires it into the stage
+register, one bit per window. Two credits can come back in one cycle even
+when the cache sends one window per cycle, because two buffered windows can
+retire together. The stage register is storage beyond the credits, so a
+window that waits there for room in the queue holds no credit.
 
 Stage P
 ~~~~~~~
@@ -306,16 +309,34 @@ the first window's result selects one:
   the target lies in the same window (a tight loop whose window ends on a
   dangling first half after the loop).
 
-P writes a window whole or not at all. The free space it compares against
-includes the entries X takes in the same cycle. P compares its counts with the
-free space plus every take from 0 to 5 while X forms the group, and X's
-one-hot take picks the result. The second window is written only beside the
-first and only when both fit, and a window that does not fit becomes the first
-window of the next cycle, with its carry held in a flop. A window gives 1 to
-16 entries, so a full window always fits the empty queue.
+P loads a window into the stage register when a slot of the register is
+free at the end of the cycle, that is when it is empty or W writes the
+window in it. The second window is loaded only beside the first. The carry
+into the next window follows the last window loaded, because every loaded
+window is written to the queue in order, and a flush empties the register
+together with the carry. After a window with a fault is loaded, P drops every
+window without a load until the flush, and still returns their credits.
 
-After a fault entry is written, P drops every window without a write until
-the flush, and still returns their credits.
+Stage W
+~~~~~~~
+
+The stage register holds two marked windows: the halfwords with the carried
+one at position 0, the window's VA, fault and sequence number, and the
+boundary results (slot mask, ranks, fusion and breakpoint bits, last rank,
+tail kind). W forms the slots from these registers and writes a window
+whole or not at all. The free space it compares against includes the
+entries X takes in the same cycle. W compares its counts with the free space
+plus every take from 0 to 5 while X forms the group, and X's one-hot take
+picks the result. The second window is written only beside the first and
+only when both fit. A window that does not fit stays in the register, and
+when the first window is written alone the second moves down to slot 0. A
+window gives 1 to 16 entries, so a full window always fits the empty queue.
+
+The queue is written a cycle later than when P wrote it directly, so a
+window that arrives at an empty aligner reaches X one cycle later, and a
+flush costs one more cycle before the first group. Throughput is unchanged:
+P refills a slot in the cycle W empties it, so W can write two windows every
+cycle, and the stage register adds two windows of buffering.
 
 Instruction queue
 ~~~~~~~~~~~~~~~~~
@@ -367,10 +388,13 @@ the unit testbench measures 4.0 instructions per cycle on straight-line
 32-bit code and on loops of 6 and 1 and of 2, 3 and 3 instruction blocks sent
 as pairs.
 
-The longest path is in P: the head select, the boundary prefix, the rank
-count, the room compare, the take select and the pops into the fetch
-buffer's stores. X's path is the head select, one sequence compare per slot
-and the group size.
+P's path is the head select, the boundary prefix, the rank count and the
+second window's carry select into the stage register. W's path is the room
+compare, the take select and the rank compare per entry into the queue
+entries. The pops of the fetch buffer follow W's writes, so X's group, the
+take select and the register's free slots reach the fetch buffer's picks.
+X's path is the head select, one sequence compare per slot and the group
+size.
 
 Decoder
 -------

@@ -72,8 +72,16 @@ module tk_aligner
     halfword_t                            last_rank;
     slot_kind_e                           tail_kind;
     logic                                 fault_high;
-    logic                                 dangling;
   } marked_t;
+
+  // STAGED WINDOW
+  typedef struct packed {
+    halfwords_t halfword;
+    va_window_t va_window;
+    fault_e     fault;
+    seq_t       seq;
+    marked_t    marked;
+  } staged_t;
 
   // FETCH BUFFER
   fetched_t [   FETCH_WIDTH-1:0] incoming;
@@ -131,7 +139,9 @@ module tk_aligner
   logic    [           15:0] second_carry_halfword;
   logic    [ BOUNDARIES-1:0] boundary_carry;
   marked_t [ BOUNDARIES-1:0] boundary;
+  logic    [ BOUNDARIES-1:0] boundary_dangling;
   marked_t [FETCH_WIDTH-1:0] marked;
+  logic    [FETCH_WIDTH-1:0] dangling;
 
   always_comb begin
     if (head[0].after_uoc) begin
@@ -169,7 +179,7 @@ module tk_aligner
         .bkpt_o       (boundary[b].bkpt),
         .tail_kind_o  (boundary[b].tail_kind),
         .fault_high_o (boundary[b].fault_high),
-        .dangling_o   (boundary[b].dangling)
+        .dangling_o   (boundary_dangling[b])
     );
   end
 
@@ -180,13 +190,92 @@ module tk_aligner
       second_carry = head[1].uoc_carry;
       second_carry_halfword = head[1].uoc_carry_bits;
     end else begin
-      second_carry = boundary[0].dangling;
+      second_carry = boundary_dangling[0];
       second_carry_halfword = head[0].data[WINDOW_BITS-1-:16];
     end
   end
 
-  assign marked[0] = boundary[0];
-  assign marked[1] = second_carry ? boundary[2] : boundary[1];
+  assign marked[0]   = boundary[0];
+  assign marked[1]   = second_carry ? boundary[2] : boundary[1];
+  assign dangling[0] = boundary_dangling[0];
+  assign dangling[1] = second_carry ? boundary_dangling[2] : boundary_dangling[1];
+
+  // STAGE P LOAD
+  // The marked windows go into the stage register as its slots free up, and
+  // leave the fetch buffer then. The second only follows the first in the
+  // same cycle. Windows are dropped without a load after a fault window until
+  // the flush, and still return their credits. The carry follows the last
+  // window loaded, which is the last one the queue will be written with.
+  halfwords_t [FETCH_WIDTH-1:0] halfword;
+  logic       [FETCH_WIDTH-1:0] load;
+  logic       [FETCH_WIDTH-1:0] room;
+  logic       [FETCH_WIDTH-1:0] fault;
+  staged_t    [FETCH_WIDTH-1:0] load_entry;
+
+  assign halfword[0] = halfwords_t'({head[0].data, first_carry_halfword});
+  assign halfword[1] = halfwords_t'({head[1].data, second_carry_halfword});
+
+  for (genvar w = 0; w < FETCH_WIDTH; w++) begin : g_load
+    assign fault[w] = head[w].fault != FAULT_NONE;
+    assign load_entry[w] = '{
+            halfword: halfword[w],
+            va_window: head[w].va_window,
+            fault: head[w].fault,
+            seq: head[w].seq,
+            marked: marked[w]
+        };
+  end
+
+  assign load[0] = head_valid[0] && !faulted_q && !flush_i && room[0];
+  assign load[1] = head_valid[1] && load[0] && !fault[0] && room[1];
+  assign pop[0]  = head_valid[0] && !flush_i && (faulted_q || load[0]);
+  assign pop[1]  = head_valid[1] && !flush_i && (faulted_q || load[1] || (load[0] && fault[0]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_valid_q <= 1'b0;
+      faulted_q <= 1'b0;
+    end else if (flush_i) begin
+      carry_valid_q <= 1'b0;
+      faulted_q <= 1'b0;
+    end else if (load[1]) begin
+      carry_valid_q <= dangling[1];
+      faulted_q <= fault[1];
+    end else if (load[0]) begin
+      carry_valid_q <= dangling[0];
+      faulted_q <= fault[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load[1] && dangling[1]) begin
+      carry_halfword_q <= head[1].data[WINDOW_BITS-1-:16];
+    end else if (!load[1] && load[0] && dangling[0]) begin
+      carry_halfword_q <= head[0].data[WINDOW_BITS-1-:16];
+    end
+  end
+
+  // STAGE REGISTER
+  // The queue is written a cycle after the boundary search, from registers,
+  // so the search and the room compare sit in different cycles.
+  logic    [FETCH_WIDTH-1:0] staged_valid;
+  staged_t [FETCH_WIDTH-1:0] staged;
+  logic    [FETCH_WIDTH-1:0] write;
+
+  tk_aligner_stage #(
+      .entry_t(staged_t),
+      .WIDTH  (FETCH_WIDTH)
+  ) u_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .load_i      (load),
+      .load_entry_i(load_entry),
+      .room_o      (room),
+      .valid_o     (staged_valid),
+      .entry_o     (staged),
+      .write_i     (write)
+  );
 
   // MARKED SLOTS
   function automatic slot_t mark(halfwords_t window_halfword, va_window_t va_window,
@@ -226,49 +315,38 @@ module tk_aligner
   logic        [FETCH_WIDTH-1:0][POSITIONS-1:0][HALFWORD_W-1:0] write_rank;
   slot_t       [FETCH_WIDTH-1:0][POSITIONS-1:0]                 write_slot;
   slot_count_t [FETCH_WIDTH-1:0]                                write_count;
-  halfwords_t  [FETCH_WIDTH-1:0]                                halfword;
-
-  assign halfword[0] = halfwords_t'({head[0].data, first_carry_halfword});
-  assign halfword[1] = halfwords_t'({head[1].data, second_carry_halfword});
 
   for (genvar w = 0; w < FETCH_WIDTH; w++) begin : g_write
-    assign write_mask[w]  = marked[w].slot_mask;
-    assign write_rank[w]  = marked[w].slot_rank;
-    assign write_count[w] = slot_count_t'(marked[w].last_rank) + 1'b1;
+    assign write_mask[w]  = staged[w].marked.slot_mask;
+    assign write_rank[w]  = staged[w].marked.slot_rank;
+    assign write_count[w] = slot_count_t'(staged[w].marked.last_rank) + 1'b1;
 
     for (genvar q = 0; q < POSITIONS; q++) begin : g_mark
       assign write_slot[w][q] = mark(
-          halfword[w],
-          head[w].va_window,
-          head[w].fault,
-          head[w].seq,
-          marked[w].slot_rank[q] == marked[w].last_rank,
-          marked[w].tail_kind,
-          marked[w].bkpt[q],
-          marked[w].fault_high,
-          marked[w].fuse[q],
+          staged[w].halfword,
+          staged[w].va_window,
+          staged[w].fault,
+          staged[w].seq,
+          staged[w].marked.slot_rank[q] == staged[w].marked.last_rank,
+          staged[w].marked.tail_kind,
+          staged[w].marked.bkpt[q],
+          staged[w].marked.fault_high,
+          staged[w].marked.fuse[q],
           q
       );
     end
   end
 
-  // STAGE P
-  // A window is written whole when the queue has room for its slots after
-  // stage X's take. The second only follows the first in the same cycle.
-  // Windows are dropped without a write after a fault slot until the flush.
-  // The room is compared for every take, and stage X's one-hot take picks
-  // the result, so the compare does not wait for the group.
-  space_t                   free;
-  logic   [  ALIGN_WIDTH:0] take;
-  logic   [  ALIGN_WIDTH:0] first_fits;
-  logic   [  ALIGN_WIDTH:0] pair_fits;
-  logic   [FETCH_WIDTH-1:0] write;
-  logic   [FETCH_WIDTH-1:0] fault;
-  room_t                    pair_count;
-
-  for (genvar w = 0; w < FETCH_WIDTH; w++) begin : g_fault
-    assign fault[w] = head[w].fault != FAULT_NONE;
-  end
+  // STAGE W
+  // A staged window is written whole when the queue has room for its slots
+  // after stage X's take. The second only follows the first in the same
+  // cycle. The room is compared for every take, and stage X's one-hot take
+  // picks the result, so the compare does not wait for the group.
+  space_t                 free;
+  logic   [ALIGN_WIDTH:0] take;
+  logic   [ALIGN_WIDTH:0] first_fits;
+  logic   [ALIGN_WIDTH:0] pair_fits;
+  room_t                  pair_count;
 
   assign pair_count = room_t'(write_count[0]) + room_t'(write_count[1]);
 
@@ -277,34 +355,8 @@ module tk_aligner
     assign pair_fits[t]  = pair_count <= room_t'(free) + room_t'(t);
   end
 
-  assign write[0] = head_valid[0] && !faulted_q && !flush_i && |(first_fits & take);
-  assign write[1] = head_valid[1] && write[0] && !fault[0] && |(pair_fits & take);
-  assign pop[0]   = head_valid[0] && !flush_i && (faulted_q || write[0]);
-  assign pop[1]   = head_valid[1] && !flush_i && (faulted_q || write[1] || (write[0] && fault[0]));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      carry_valid_q <= 1'b0;
-      faulted_q <= 1'b0;
-    end else if (flush_i) begin
-      carry_valid_q <= 1'b0;
-      faulted_q <= 1'b0;
-    end else if (write[1]) begin
-      carry_valid_q <= marked[1].dangling;
-      faulted_q <= fault[1];
-    end else if (write[0]) begin
-      carry_valid_q <= marked[0].dangling;
-      faulted_q <= fault[0];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (write[1] && marked[1].dangling) begin
-      carry_halfword_q <= head[1].data[WINDOW_BITS-1-:16];
-    end else if (!write[1] && write[0] && marked[0].dangling) begin
-      carry_halfword_q <= head[0].data[WINDOW_BITS-1-:16];
-    end
-  end
+  assign write[0] = staged_valid[0] && !flush_i && |(first_fits & take);
+  assign write[1] = staged_valid[1] && write[0] && |(pair_fits & take);
 
   // INSTRUCTION QUEUE AND STAGE X
   tk_aligner_inst_queue u_inst_queue (
@@ -383,12 +435,13 @@ module tk_aligner
   `TK_ASSERT(credit_only_after_retire, pop == '0 |=> window_credit_o == '0)
   `TK_ASSERT(credit_contiguous, window_credit_o[1] |-> window_credit_o[0])
   `TK_ASSERT(pop_in_order, pop[1] |-> pop[0])
+  `TK_ASSERT(staged_after_fault_alone, staged_valid[1] |-> staged[0].fault == FAULT_NONE)
   `TK_ASSERT(
       second_follows_first,
       head_valid[1] && head[1].sequential && !head[1].after_uoc |-> head[1].seq == head[0].seq + seq_t'(1))
 
   `TK_COVER(cover_two_windows, write == '1)
-  `TK_COVER(cover_second_straddler, write[1] && second_carry && !head[1].after_uoc)
+  `TK_COVER(cover_second_straddler, load[1] && second_carry && !head[1].after_uoc)
   `TK_COVER(cover_fusion_slot, slot_valid_o[DECODE_WIDTH] && slot_ready_i)
   `TK_COVER(cover_three_blocks, slot_valid_o[2] && slot_o[0].last && slot_o[1].last && slot_ready_i)
   `TK_COVER(cover_straddler, slot_valid_o[0] && slot_o[0].straddler)

@@ -20,6 +20,7 @@ tk_icache.sv
 tk_aligner_ring.sv
 tk_aligner_fetch_buffer.sv
 tk_aligner_boundary.sv
+tk_aligner_stage.sv
 tk_aligner_inst_queue.sv
 tk_aligner.sv
 tk_decode_slot.sv
