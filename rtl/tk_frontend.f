@@ -4,6 +4,9 @@ tk_isa_pkg.sv
 tk_ram_1p.sv
 tk_clock_gate.sv
 tk_regs.sv
+tk_ftq_xlate.sv
+tk_ftq_present.sv
+tk_ftq_resync.sv
 tk_ftq.sv
 tk_icache_arrays.sv
 tk_icache_state.sv
@@ -17,6 +20,7 @@ tk_icache.sv
 tk_aligner_ring.sv
 tk_aligner_fetch_buffer.sv
 tk_aligner_boundary.sv
+tk_aligner_stage.sv
 tk_aligner_inst_queue.sv
 tk_aligner.sv
 tk_decode_slot.sv
