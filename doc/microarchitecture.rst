@@ -45,7 +45,8 @@ Units
      - U1 path choice, carry handoff, legacy issue queue, write order,
        build write slot
    * - ``tk_uop_cache``
-     - tags in flops, data banks, packer, build buffer, reuse filter,
+     - tags in flops with their serve compares and allocation plan, data
+       banks, packer, in-flight table, build buffer, reuse filter,
        invalidation
    * - ``tk_uop_queue``
      - 48 entries, six in and six out per cycle, delivery report
@@ -431,6 +432,15 @@ cycle, because the watchdog counts ``FORCE`` by cycles with a legacy send.
 Block 0's carry-in is the carry-out of the last block sent to the micro-op
 cache when block 0 is sequential and stream mode holds, and 0 otherwise.
 Block 1 is matched with carry-in ``!taken0 && carry_out0`` from block 0's hit.
+A not-taken block ends at halfword 15, which is the end of every entry with
+a carry-out, so block 0's carry-out needs no compare of its end, and a taken
+block 0 gives none. Block 1's key, cut and line compares do not depend on the
+carry-in, so only the final pick waits for block 0.
+
+A hit gives the number of lines the block needs, and the read request
+carries it with the block's end halfword. The banks read only those lines,
+and the packer drops the micro-ops of the last line that end past the
+block's end.
 A sequential block sent to the legacy path right behind a block sent to the
 micro-op cache gets ``after_uoc``, and with it that block's dangling halfword
 and icache pointer when it has one (``uoc_carry``). The aligner takes that
@@ -480,16 +490,54 @@ Micro-op cache
 ``tk_uop_cache`` holds the tags in flops, two data banks behind
 ``tk_ram_1p``, the packer, the build buffer and the reuse filter.
 
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``tk_uop_cache_tags``
+     - tag flops, valid, pending and used bits, invalidation, the U1
+       lookups, the compares for stage P and the tag write
+   * - ``tk_uop_cache_serve``
+     - the serve rule over one set, for both carry-in values
+   * - ``tk_uop_cache_plan``
+     - the two stages of the allocation plan and the write slot's decision
+   * - ``tk_uop_cache_data``, ``tk_uop_cache_packer``
+     - read queue, bank reads (U2, U3) and the packer (U4)
+   * - ``tk_uop_cache_inflight``
+     - the legacy block register, the in-flight table and the check of the
+       blocks that stage P takes
+   * - ``tk_uop_cache_build``
+     - capture, line writes and commit
+   * - ``tk_uop_cache_filter``
+     - reuse filter
+
 - Set index is ``VA[5+log2(SETS)-1:5]``. A way's bank is ``way[0]`` and its
   row is ``set * ceil(WAYS/2) + way/2``. An entry's line k prefers bank
   ``set[0] ^ k[0]``.
-- Each way holds a valid bit, the key, the carry-in bit, the entry's head way
-  and line number, the line count, the carry-out flag and dangling halfword,
-  and the inclusion pointers (icache set and way, and for a carry-in entry
-  whose straddler began in another line, that line's set and way).
-- A lookup hits on a valid head way whose key and carry-in match and whose
-  lines are all valid, except that a taken block never hits an entry with
-  its carry-out set. The taken flag is not stored.
+- Each way holds a valid bit, the key (tag, ASID, translation enable, start
+  halfword and carry-in), the entry's end halfword, its cut mask, the last
+  halfword of each line but the last (15 past the last line), the entry's
+  head way and line number, the line count, the carry-out flag and dangling
+  halfword, and the inclusion pointers (icache set and way, and for a
+  carry-in entry whose straddler began in another line, that line's set and
+  way). Every way of an entry holds the same values.
+- The cut mask has one bit per halfword. Bit h is set when a micro-op of the
+  entry ends at h, and for the entry's end. A straddler at position 0 ends at
+  halfword 0. The taken flag is not stored.
+- One compare (``tk_uop_cache_serve``) applies the serve rule to the eight
+  ways of a set: a valid head way with the key and all lines valid, the
+  block's end bit set in the cut mask, and not a taken block at the end of
+  an entry with a carry-out. It also gives the ways with the key whatever
+  the end. It runs for both U1 lookups, for both blocks that stage P takes
+  and for the allocation plan, and gives its result for both carry-in values
+  so that the carry picks it last.
+- The lines a served block needs are one plus the number of stored line ends
+  below the block's end, found per way beside the key compare.
+- The packer finds each micro-op's last halfword from its PC and length
+  (modulo 16, so a straddler ends at 0) and keeps the micro-ops of a line that
+  end at or before the block's end. They are a prefix of the line, and the
+  last one kept ends the block.
 - Every invalidation takes one cycle and removes whole entries: an eviction
   notice by pointer, sfence.vma by ASID or all, fence.i by flash clear, and
   the victims of an allocation. The victims are cleared in the cycle after
@@ -497,7 +545,8 @@ Micro-op cache
 - A read request marks its entry's ways *used* one cycle after it leaves
   U1, and a refused build clears its set's marks.
 - A read request stays *pinned* until its last line has been read from its
-  bank. An allocation never takes a pinned way.
+  bank. It pins only the ways of the lines it reads. An allocation never
+  takes a pinned way.
 - U2 reads up to one line per bank per cycle, in block order, across the
   queued requests. A build's line write takes its bank ahead of a read. U3
   registers the data and U4 packs it into groups of up to six micro-ops,
@@ -532,7 +581,24 @@ that early, because it passes the legacy issue queue and I1 and I2 first.
 
 A block is a build candidate when ``UOC_EN`` is set, its reuse filter bit was
 set when U1 sent it (or ``FILTER_EN`` is clear), it is not legacy-only, it has
-no fault and builds are not stopped by sfence.vma. The build buffer captures
+no fault, builds are not stopped by sfence.vma and the check at stage P found
+no entry that serves it and no longer entry without a cut at its end.
+
+The aligner reports every block that P writes into the instruction queue,
+up to two per cycle, with its sequence number and the carry-in P found for
+it. The build registers the report, reads the block's key from its in-flight
+row in the next cycle, runs two serve compares on the tags and registers the
+result with the sequence number. In the cycle after that the result sets the
+row's *checked* bit, or counts the block in ``CNT_UOC_NO_CUT`` when a longer
+entry with the key has no cut at its end. The row's first micro-op reaches
+the build no earlier than the cycle after, because the block passes X, D1
+and D2 first. A row that P never reported stays unchecked and is not built.
+The legacy write clears the bit, so a check of an older block of the same
+FTQ index, matched by its full sequence number, never reaches a new row.
+The check only reads the tags, so an entry built or invalidated after it is
+left to the check before allocation.
+
+The build buffer captures
 the micro-ops of one candidate block as the queue accepts them, from its first
 micro-op to the decoder's done report. A decoder group can hold the tail of
 one block, several short blocks and the head of another. The build starts
@@ -549,7 +615,11 @@ the legacy path for good.
 A build's carry-in is taken from the first
 micro-op's PC (a straddler lies in the previous window). Its carry-out is set
 when the block is not taken and its micro-ops stop at halfword 14, or it has
-none and ends at halfword 15.
+none and ends at halfword 15. As micro-ops are captured, the last halfword of
+each sets its bit of the cut mask, and the last halfwords of the sixth and
+twelfth micro-ops give the line ends. A taken block whose last micro-op does
+not end at the block's end is dropped before allocation, because the
+prediction ends inside an instruction.
 
 The start decides the next build state in its own cycle, so the carry-in and
 the mark are worked out for every decoder slot in parallel and the start only
@@ -560,11 +630,21 @@ from the invalidation terms alone and never depend on the decoder's group.
 
 The tags plan the build's ways in two registered stages, which run every
 cycle on the key and line count that the build holds. The first stage reads
-the set's registered valid bits, looks for a valid entry with the build's
-key (a duplicate) and works out the window budget for every line count. The
-second chooses a way for every line: invalid ways first, never a pinned way,
-and at most ``min(3, WAYS)`` ways for entries of one window, counted by VA
-window. A victim's whole entry is taken. The build asks for its write slot
+the set's registered valid bits and runs the serve compare on the build's
+key, carry-in and end. A valid entry with the key that ends at or after the
+build's end either serves the block or has no cut there, and the build is
+dropped in its slot. An entry with the key that ends earlier is *replaced*:
+its ways are left out of the valid bits that the plan works on, so they
+count as free ways and not against the window budget, except that a pinned
+way is still never chosen. The first stage also works out the window budget
+for every line count. The second chooses a way for every line: invalid ways
+first, never a pinned way, and at most ``min(3, WAYS)`` ways for entries of
+one window, counted by VA window. A victim's whole entry is taken, and the
+replaced entry's ways are always among the victims, so its tags leave in the
+cycle the new tags are written. A read of the replaced entry that is sent
+after the first stage keeps the request low only when it pins a chosen way,
+and a hit on it since the first stage does not hold the slot, because that
+entry leaves anyway. The build asks for its write slot
 once its key and line count have passed both stages, which for a block
 captured over several cycles is the first BUILD_WAIT cycle, and one cycle
 later for a block taken whole in its start cycle. The request is lowered
@@ -572,8 +652,9 @@ while the plan is stale, that is while an invalidation since the first
 stage has removed a way of the set, or a read sent since then pins a
 planned way or hits an entry that the plan evicts. An invalidation in the
 granted cycle itself is not seen by the plan, so the build can evict an
-entry although that invalidation frees a way. In the granted cycle a duplicate is dropped, and so is a build
-that found no way it may take (counted as an abort). Otherwise the slot is
+entry although that invalidation frees a way. In the granted cycle a build that an entry serves or that
+ends at no cut of a longer entry is dropped, and so is a build that found no
+way it may take (each counted as an abort). Otherwise the slot is
 registered, and in the next cycle the tags are written, the victims
 invalidated and the new ways marked pending. It writes its lines one per cycle and sets the tags
 valid in the cycle after the last write. An invalidation that hits the build's pointers or ASID in any of
