@@ -18,6 +18,11 @@ module tk_aligner
     /* verilator lint_on UNUSEDSIGNAL */
     output logic    [FETCH_WIDTH-1:0] window_credit_o,
 
+    // BLOCKS WRITTEN BY STAGE P, with the carry-in found for each
+    output logic [FETCH_WIDTH-1:0] block_valid_o,
+    output seq_t [FETCH_WIDTH-1:0] block_seq_o,
+    output logic [FETCH_WIDTH-1:0] block_carry_o,
+
     // SLOTS TO THE DECODER
     output logic  [ALIGN_WIDTH-1:0] slot_valid_o,
     output slot_t [ALIGN_WIDTH-1:0] slot_o,
@@ -337,6 +342,11 @@ module tk_aligner
   end
 
   assign window_credit_o = flush_i ? '0 : credit_q;
+
+  // BLOCKS WRITTEN
+  assign block_valid_o = write;
+  assign block_seq_o = {head[1].seq, head[0].seq};
+  assign block_carry_o = {second_carry, first_carry};
 
   // ASSERTIONS
   logic [CREDIT_COUNT_W-1:0] credits_held;
