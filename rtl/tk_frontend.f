@@ -22,7 +22,12 @@ tk_aligner.sv
 tk_decode_slot.sv
 tk_decoder.sv
 tk_uop_queue.sv
+tk_uop_cache_serve.sv
+tk_uop_cache_plan.sv
 tk_uop_cache_tags.sv
+tk_uop_cache_inflight.sv
+tk_uop_cache_start.sv
+tk_uop_cache_buffer.sv
 tk_uop_cache_build.sv
 tk_uop_cache_filter.sv
 tk_uop_cache_packer.sv

@@ -233,6 +233,10 @@ module tk_frontend
   logic wdog_trip;
   logic aligner_clk;
   logic decoder_clk;
+  logic [FETCH_WIDTH-1:0] p_block_valid;
+  seq_t [FETCH_WIDTH-1:0] p_block_seq;
+  logic [FETCH_WIDTH-1:0] p_block_carry;
+  logic [FETCH_WIDTH-1:0] p_block_taken;  // P's writes in a cycle its clock runs
 
   tk_ftq #(
       .ENTRIES(FTQ_ENTRIES)
@@ -337,10 +341,15 @@ module tk_frontend
       .window_valid_i (window_valid),
       .window_i       (window),
       .window_credit_o(window_credit),
+      .block_valid_o  (p_block_valid),
+      .block_seq_o    (p_block_seq),
+      .block_carry_o  (p_block_carry),
       .slot_valid_o   (slot_valid),
       .slot_o         (slot),
       .slot_ready_i   (slot_ready)
   );
+
+  assign p_block_taken = p_block_valid & {FETCH_WIDTH{legacy_en}};
 
   tk_decoder u_decoder (
       .clk_i       (decoder_clk),
@@ -511,6 +520,9 @@ module tk_frontend
       .legacy_stale_i    (legacy_stale),
       .window_valid_i    (window_valid),
       .window_i          (window),
+      .taken_valid_i     (p_block_taken),
+      .taken_seq_i       (p_block_seq),
+      .taken_carry_i     (p_block_carry),
       .build_valid_i     (build_valid),
       .build_uop_i       (dec_uop),
       .build_done_valid_i(build_done_valid),
@@ -671,13 +683,13 @@ module tk_frontend
     for (int unsigned set = 0; set < UC_SETS_P; set++) begin
       for (int unsigned way = 0; way < UC_WAYS_P; way++) begin
         if (u_uop_cache.u_tags.valid_q[set][way]) begin
-          if (!u_icache.u_state.valid_q[u_uop_cache.u_tags.entry_q[set][way].ptr.set]
-                                       [u_uop_cache.u_tags.entry_q[set][way].ptr.way]) begin
+          if (!u_icache.u_state.valid_q[u_uop_cache.u_tags.way_q[set][way].ptr.set]
+                                       [u_uop_cache.u_tags.way_q[set][way].ptr.way]) begin
             inclusion_ok = 1'b0;
           end
-          if (u_uop_cache.u_tags.entry_q[set][way].prev_valid &&
-              !u_icache.u_state.valid_q[u_uop_cache.u_tags.entry_q[set][way].prev_ptr.set]
-                                       [u_uop_cache.u_tags.entry_q[set][way].prev_ptr.way]) begin
+          if (u_uop_cache.u_tags.way_q[set][way].prev_valid &&
+              !u_icache.u_state.valid_q[u_uop_cache.u_tags.way_q[set][way].prev_ptr.set]
+                                       [u_uop_cache.u_tags.way_q[set][way].prev_ptr.way]) begin
             inclusion_ok = 1'b0;
           end
         end

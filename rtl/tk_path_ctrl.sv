@@ -187,7 +187,8 @@ module tk_path_ctrl
             seq: present_i[k].seq,
             set: uc_set_t'(present_i[k].va_window[SET_INDEX_W-1:0]),
             lines: lookup_info_i[k].lines,
-            way: lookup_info_i[k].way
+            way: lookup_info_i[k].way,
+            end_hw: present_i[k].end_hw
         };
   end
 

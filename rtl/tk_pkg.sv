@@ -420,8 +420,10 @@ package tk_pkg;
     seq_t seq;
   } slot_t;
 
-  // MICRO-OP CACHE KEY
-  // Carry-in completes the key and is matched beside it.
+  // MICRO-OP CACHE BLOCK
+  // An entry is keyed by window, ASID, translation enable, start halfword and
+  // carry-in, which is matched beside these fields. The end and the taken
+  // flag only decide whether the entry serves the block.
   typedef struct packed {
     va_window_t window;
     asid_t asid;
@@ -436,11 +438,42 @@ package tk_pkg;
   typedef logic [UC_SET_W-1:0] uc_set_t;
   typedef logic [UC_WAY_W-1:0] uc_way_t;
 
+  // TAG WAY
+  // Everything a way holds except the tag, whose width depends on the sets.
+  // Every way of an entry holds the same values but its line number.
+  typedef struct packed {
+    asid_t asid;
+    logic xlate;
+    halfword_t start_hw;
+    logic carry_in;
+    halfword_t end_hw;
+    logic [HALFWORDS-1:0] cuts;  // halfwords where a micro-op or the entry ends
+    halfword_t [UC_MAX_LINES-2:0] line_end;  // last halfword of each line, 15 from the last line on
+    logic [UC_LINE_COUNT_W-1:0] line;  // position in its entry, 0 for the head
+    logic [UC_LINE_COUNT_W-1:0] lines;
+    uc_way_t [UC_MAX_LINES-1:0] line_way;
+    logic carry_out;
+    logic [15:0] carry_bits;
+    ic_ptr_t ptr;
+    logic prev_valid;
+    ic_ptr_t prev_ptr;
+  } uc_tag_t;
+
+  // IN-FLIGHT BLOCK (a legacy block on its way to the build)
+  typedef struct packed {
+    uc_key_t key;
+    logic after_uoc;
+    ic_ptr_t ptr;
+    logic prev_valid;
+    ic_ptr_t prev_ptr;
+    logic [15:0] last_halfword;
+  } uc_flight_t;
+
   // U1 HIT (tags to path controller)
   typedef struct packed {
-    logic [UC_LINE_COUNT_W-1:0] lines;  // 1 to 3
+    logic [UC_LINE_COUNT_W-1:0] lines;  // 1 to 3, those the block needs
     uc_way_t [UC_MAX_LINES-1:0] way;  // line 0 in the lowest field
-    logic carry_out;  // the block ends on a dangling first halfword
+    logic carry_out;  // the block ends on the entry's dangling first halfword
     logic [15:0] carry_bits;
     ic_ptr_t ptr;  // icache line of the block's window
   } uc_hit_t;
@@ -449,8 +482,9 @@ package tk_pkg;
   typedef struct packed {
     seq_t seq;
     uc_set_t set;
-    logic [UC_LINE_COUNT_W-1:0] lines;
+    logic [UC_LINE_COUNT_W-1:0] lines;  // lines the block needs
     uc_way_t [UC_MAX_LINES-1:0] way;
+    halfword_t end_hw;  // micro-ops ending past it are dropped
   } uc_read_t;
 
   // DATA LINE (one row of a data bank)

@@ -36,6 +36,11 @@ module tk_uop_cache
     input fetch_t [1:0] legacy_i,
     input logic   [1:0] legacy_stale_i,
 
+    // BLOCKS TAKEN BY STAGE P
+    input logic [FETCH_WIDTH-1:0] taken_valid_i,
+    input seq_t [FETCH_WIDTH-1:0] taken_seq_i,
+    input logic [FETCH_WIDTH-1:0] taken_carry_i,  // carry-in found by P
+
     // WINDOWS LEAVING THE INSTRUCTION CACHE
     input logic    [FETCH_WIDTH-1:0] window_valid_i,
     input window_t [FETCH_WIDTH-1:0] window_i,
@@ -93,13 +98,21 @@ module tk_uop_cache
   logic [UC_LINE_COUNT_W-1:0] alloc_lines;
   logic alloc_carry_out;
   logic [15:0] alloc_carry_bits;
+  logic [HALFWORDS-1:0] alloc_cuts;
+  halfword_t [UC_MAX_LINES-2:0] alloc_line_end;
   ic_ptr_t alloc_ptr;
   logic alloc_prev_valid;
   ic_ptr_t alloc_prev_ptr;
   logic alloc_ready;
-  logic alloc_duplicate;
+  logic alloc_drop;
   logic alloc_ok;
   uc_way_t [UC_MAX_LINES-1:0] alloc_way;
+
+  // CHECK AT STAGE P
+  uc_key_t [FETCH_WIDTH-1:0] check_key;
+  logic [FETCH_WIDTH-1:0] check_carry;
+  logic [FETCH_WIDTH-1:0] check_serve;
+  logic [FETCH_WIDTH-1:0] check_no_cut;
 
   // TAG COMMIT
   logic commit;
@@ -126,6 +139,10 @@ module tk_uop_cache
       .lookup_taken_i    (lookup_taken_i),
       .lookup_hit_o      (lookup_hit_o),
       .lookup_info_o     (lookup_info_o),
+      .check_key_i       (check_key),
+      .check_carry_i     (check_carry),
+      .check_serve_o     (check_serve),
+      .check_no_cut_o    (check_no_cut),
       .pin_valid_i       (pin_valid),
       .pin_i             (pin),
       .read_valid_i      (read_valid_i),
@@ -136,11 +153,13 @@ module tk_uop_cache
       .alloc_lines_i     (alloc_lines),
       .alloc_carry_out_i (alloc_carry_out),
       .alloc_carry_bits_i(alloc_carry_bits),
+      .alloc_cuts_i      (alloc_cuts),
+      .alloc_line_end_i  (alloc_line_end),
       .alloc_ptr_i       (alloc_ptr),
       .alloc_prev_valid_i(alloc_prev_valid),
       .alloc_prev_ptr_i  (alloc_prev_ptr),
       .alloc_ready_o     (alloc_ready),
-      .alloc_duplicate_o (alloc_duplicate),
+      .alloc_drop_o      (alloc_drop),
       .alloc_ok_o        (alloc_ok),
       .alloc_way_o       (alloc_way),
       .commit_i          (commit),
@@ -191,6 +210,13 @@ module tk_uop_cache
       .filter_hit_i      (filter_seen),
       .window_valid_i    (window_valid_i),
       .window_i          (window_i),
+      .taken_valid_i     (taken_valid_i),
+      .taken_seq_i       (taken_seq_i),
+      .taken_carry_i     (taken_carry_i),
+      .check_key_o       (check_key),
+      .check_carry_o     (check_carry),
+      .check_serve_i     (check_serve),
+      .check_no_cut_i    (check_no_cut),
       .build_valid_i     (build_valid_i),
       .build_uop_i       (build_uop_i),
       .build_done_valid_i(build_done_valid_i),
@@ -211,11 +237,13 @@ module tk_uop_cache
       .alloc_lines_o     (alloc_lines),
       .alloc_carry_out_o (alloc_carry_out),
       .alloc_carry_bits_o(alloc_carry_bits),
+      .alloc_cuts_o      (alloc_cuts),
+      .alloc_line_end_o  (alloc_line_end),
       .alloc_ptr_o       (alloc_ptr),
       .alloc_prev_valid_o(alloc_prev_valid),
       .alloc_prev_ptr_o  (alloc_prev_ptr),
       .alloc_ready_i     (alloc_ready),
-      .alloc_duplicate_i (alloc_duplicate),
+      .alloc_drop_i      (alloc_drop),
       .alloc_ok_i        (alloc_ok),
       .alloc_way_i       (alloc_way),
       .wr_valid_o        (wr_valid),
@@ -227,7 +255,8 @@ module tk_uop_cache
       .cancel_o          (cancel),
       .commit_ok_i       (commit_ok),
       .built_o           (built_o),
-      .aborted_o         (aborted_o)
+      .aborted_o         (aborted_o),
+      .no_cut_o          (no_cut_o)
   );
 
   // DATA BANKS AND PACKER
@@ -257,9 +286,6 @@ module tk_uop_cache
       .pack_done_o     (pack_done_o),
       .pack_ready_i    (pack_ready_i)
   );
-
-  // Entries are served whole, so no block ends short of a longer entry.
-  assign no_cut_o = '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -285,6 +285,10 @@ module tk_uop_cache_data
   logic [READS-1:0] read_bank_q;
   seq_t [READS-1:0] read_seq_q;
   logic [READS-1:0] read_last_q;
+  halfword_t [READS-1:0] read_end_q;
+  halfword_t second_end;
+
+  assign second_end = second_in_head ? head_request.end_hw : next_request.end_hw;
 
   assign read_valid_d = flush_i ? '0 : {issue_second, issue_first};
 
@@ -301,11 +305,13 @@ module tk_uop_cache_data
       read_bank_q[0] <= first_bank;
       read_seq_q[0]  <= head_request.seq;
       read_last_q[0] <= first_last;
+      read_end_q[0]  <= head_request.end_hw;
     end
     if (issue_second) begin
       read_bank_q[1] <= second_bank;
       read_seq_q[1]  <= second_seq;
       read_last_q[1] <= second_last;
+      read_end_q[1]  <= second_end;
     end
   end
 
@@ -328,6 +334,7 @@ module tk_uop_cache_data
       .line_i          (read_line),
       .line_seq_i      (read_seq_q),
       .line_last_i     (read_last_q),
+      .line_end_i      (read_end_q),
       .room_lines_o    (room_lines),
       .pack_valid_o    (pack_valid_o),
       .pack_uop_valid_o(pack_uop_valid_o),

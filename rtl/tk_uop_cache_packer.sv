@@ -9,11 +9,12 @@ module tk_uop_cache_packer
     input logic flush_i,
 
     // LINES FROM THE BANKS (U3, slot 0 is the older line)
-    input  logic     [1:0] line_valid_i,
-    input  uc_line_t [1:0] line_i,
-    input  seq_t     [1:0] line_seq_i,
-    input  logic     [1:0] line_last_i,   // last line of its block
-    output logic     [1:0] room_lines_o,  // lines that may be read this cycle, 0 to 2
+    input  logic      [1:0] line_valid_i,
+    input  uc_line_t  [1:0] line_i,
+    input  seq_t      [1:0] line_seq_i,
+    input  logic      [1:0] line_last_i,   // last line of its block
+    input  halfword_t [1:0] line_end_i,    // the block's end halfword
+    output logic      [1:0] room_lines_o,  // lines that may be read this cycle, 0 to 2
 
     // GROUPS
     output logic                     pack_valid_o,
@@ -105,17 +106,37 @@ module tk_uop_cache_packer
   logic                            held_d;
   logic        [DELIVER_WIDTH-1:0] held_mask_q;
 
+  // MICRO-OPS KEPT
+  // A block served by a longer entry takes the micro-ops that end at or
+  // before its own end. Their last halfwords rise through the line, so they
+  // are a prefix of it. A straddler ends at halfword 0, which the sum gives
+  // modulo 16.
+  line_slots_t [     LINES_IN-1:0] line_kept;
+
+  always_comb begin
+    for (int unsigned line = 0; line < LINES_IN; line++) begin
+      line_kept[line] = '0;
+      for (int unsigned slot = 0; slot < UC_LINE_UOPS; slot++) begin
+        halfword_t uop_end;
+        uop_end = line_i[line].uop[slot].pc[HALFWORD_W:1] +
+            halfword_t'(line_i[line].uop[slot].length[LENGTH_W-1:1]) - halfword_t'(1);
+        if (UC_UOP_COUNT_W'(slot) < line_i[line].count && uop_end <= line_end_i[line]) begin
+          line_kept[line] = line_kept[line] + line_slots_t'(1);
+        end
+      end
+    end
+  end
+
   // LINE SIZES
   // An empty block's line still takes one entry, which holds its marker.
-  line_slots_t [     LINES_IN-1:0] line_entries;
-  incoming_t                       incoming_count;
+  line_slots_t [LINES_IN-1:0] line_entries;
+  incoming_t                  incoming_count;
 
   always_comb begin
     for (int unsigned line = 0; line < LINES_IN; line++) begin
       line_entries[line] = '0;
       if (line_valid_i[line]) begin
-        line_entries[line] = (line_i[line].count == '0) ? line_slots_t'(1) :
-            line_slots_t'(line_i[line].count);
+        line_entries[line] = (line_i[line].count == '0) ? line_slots_t'(1) : line_kept[line];
       end
     end
     incoming_count = incoming_t'(line_entries[0]) + incoming_t'(line_entries[1]);
@@ -138,7 +159,7 @@ module tk_uop_cache_packer
         line_entry[line][slot].uop.path = PATH_UOC;
         line_entry[line][slot].empty = empty;
         line_entry[line][slot].block_end = line_last_i[line] &&
-            (empty ? (slot == 0) : (line_i[line].count == UC_UOP_COUNT_W'(slot + 1)));
+            (empty ? (slot == 0) : (line_kept[line] == line_slots_t'(slot + 1)));
         line_entry[line][slot].split = (slot == 0) &&
             (empty || !follows(previous_seq[line], line_seq_i[line]));
       end
@@ -344,6 +365,11 @@ module tk_uop_cache_packer
   for (genvar line = 0; line < LINES_IN; line++) begin : gen_line_checks
     `TK_ASSERT(count_in_range_a,
                line_valid_i[line] |-> line_i[line].count <= UC_UOP_COUNT_W'(UC_LINE_UOPS))
+    `TK_ASSERT(kept_on_last_line_a,
+               line_valid_i[line] && !line_last_i[line] |->
+               line_kept[line] == line_slots_t'(line_i[line].count))
+    `TK_ASSERT(kept_some_a,
+               line_valid_i[line] && line_i[line].count != '0 |-> line_kept[line] != '0)
   end
 
   for (genvar slot = 0; slot < DELIVER_WIDTH; slot++) begin : gen_slot_checks
