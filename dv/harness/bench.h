@@ -440,7 +440,7 @@ class Bench {
 
   // micro-op cache measurement
   uint64_t uoc_blocks_ = 0;            // blocks whose micro-ops came from the cache
-  std::set<BlockKey> uoc_keys_;        // their keys
+  std::set<BlockKey> uoc_keys_;        // their entries' keys, without the end
   uint64_t ic_read_cycles_ = 0;        // cycles with an instruction cache data macro read
   uint64_t ic_read_macros_ = 0;        // data macro reads
   uint64_t ic_read_last_cycle_ = ~uint64_t(0);

@@ -38,7 +38,11 @@ void Bench::take_uop(const ModelUop& uop, unsigned path, unsigned slot) {
     found->path = int(path);
     if (path) {
       uoc_blocks_++;
-      uoc_keys_.insert(key_of(*found));
+      // An entry is keyed without its end and serves blocks that end at its
+      // cuts, so the blocks of one key need one build between them.
+      BlockKey entry = key_of(*found);
+      entry.end = 0;
+      uoc_keys_.insert(entry);
     }
   } else if (found->path != int(path)) {
     fail("block seq " + std::to_string(found->seq) + " at " + hex(found->start_pc) +
