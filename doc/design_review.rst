@@ -269,9 +269,14 @@ come from pipelining the micro-op cache tags for the clock.
        35.2% of fusion's micro-ops and 14.5% of nops' in the runs without
        mispredictions.
      - target miss (85%)
-     - Not built. Tried: block 0's key compare at U1 also reports a valid
-       entry with the same key for either carry-in, and such a legacy block
-       is treated as not seen by the reuse filter. The specification makes
+     - Built with the prefix key. Every legacy block that stage P takes is
+       checked against the tags with the carry-in P found, and a block that
+       an entry serves is never a build candidate (doc/microarchitecture.rst,
+       "Build"). Entries are keyed without their end, so a loop's blocks
+       that end at a cut of a longer entry hit it. Earlier trials, before
+       the specification changed: block 0's key compare at U1 also reports
+       a valid entry with the same key for either carry-in, and such a
+       legacy block is treated as not seen by the reuse filter. The specification makes
        every legacy block whose filter bit was set a build candidate, and
        ``make test-uop-cache`` test ``random_filter`` failed on a build that
        its model expected, so the rule would change in the specification
@@ -281,9 +286,9 @@ come from pipelining the micro-op cache tags for the clock.
        are cached again (fusion 61.5% to 98.2%, nops 79.8% to 96.4%) and
        ``upc-nops`` gives 6.00, but the share of the kernel runs moved by
        -4.0 to +0.1 points (nops 77.3% to 73.3%), so matching either carry-in
-       is too coarse as it stands. Handed to the owners of the build buffer
-       and the path controller.
-     - none
+       is too coarse as it stands.
+     - ``make test-top`` runs ``upc-nops`` and ``upc-fusion``, and the
+       assertion ``StartNeverServed``
    * - C7
      - In legacy mode only taken targets are probed. After one block of a
        loop misses, the blocks behind it stay on the legacy path until the
