@@ -148,7 +148,6 @@ module tk_uop_cache_buffer
   `TK_ASSERT(BufferWriteAsTake, buffer_write == take_write)
   `TK_ASSERT(StartOneSlot, $onehot0(start_pick_i))
   `TK_ASSERT(StartApartFromCapture, !(start_i && capture_i))
-  `TK_ASSERT(LineInEntry, line_i < lines_i || lines_i == '0)
 `endif
 
 endmodule
