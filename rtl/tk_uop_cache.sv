@@ -238,6 +238,7 @@ module tk_uop_cache
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .flush_i         (flush_i),
+      .fencei_i        (fencei_i),
       .clk_en_i        (data_clk_en_i),
       .req_valid_i     (read_valid_i),
       .req_i           (read_i),

@@ -8,7 +8,8 @@ module tk_uop_cache_data
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
-    input logic clk_en_i, // the path controller's bank enable, beside the reads and writes below
+    input logic fencei_i,  // flash clear of the tags, which empties the line buffer
+    input logic clk_en_i,  // the path controller's bank enable, beside the reads and writes below
 
     // READ REQUESTS
     input  logic     [1:0] req_valid_i,
@@ -51,11 +52,21 @@ module tk_uop_cache_data
   localparam int unsigned DEPTH = UC_READ_DEPTH;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned QUEUE_COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned BUFFER_LINES = 4;
+  localparam int unsigned BUFFER_INDEX_W = $clog2(BUFFER_LINES);
 
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [QUEUE_COUNT_W-1:0] count_t;
   typedef logic [UC_LINE_COUNT_W-1:0] line_index_t;
+  typedef logic [BUFFER_LINES-1:0] buffer_mask_t;
+  typedef logic [BUFFER_INDEX_W-1:0] buffer_index_t;
+
+  // A set and way name one bank and row.
+  typedef struct packed {
+    uc_set_t set;
+    uc_way_t way;
+  } line_tag_t;
 
   if (DEPTH < 2) begin : gen_depth_check
     $error("tk_uop_cache_data needs a read queue of at least two requests");
@@ -155,16 +166,53 @@ module tk_uop_cache_data
     end
   end
 
+  // LINE BUFFER LOOKUP
+  // Tags are installed when a bank read issues and the line lands one cycle
+  // later, at the end of U3. A line that hits here is taken from the buffer
+  // in U3, before any later fill of its entry.
+  buffer_mask_t                     buffer_valid_q;
+  buffer_mask_t                     buffer_valid_d;
+  line_tag_t     [BUFFER_LINES-1:0] buffer_tag_q;
+  uc_line_t      [BUFFER_LINES-1:0] buffer_line_q;
+  buffer_index_t                    fill_q;  // entry the next bank read replaces
+  line_tag_t                        first_tag;
+  line_tag_t                        second_tag;
+  line_tag_t                        write_tag;
+  buffer_mask_t                     first_entry_hit;
+  buffer_mask_t                     second_entry_hit;
+  buffer_mask_t                     write_entry_hit;
+  logic                             first_buffered;
+  logic                             second_buffered;
+
+  assign first_tag  = '{set: head_request.set, way: first_way};
+  assign second_tag = '{set: second_set, way: second_way};
+  assign write_tag  = '{set: wr_set_i, way: wr_way_i};
+
+  for (genvar entry = 0; entry < BUFFER_LINES; entry++) begin : gen_buffer_compare
+    assign first_entry_hit[entry]  = buffer_valid_q[entry] && buffer_tag_q[entry] == first_tag;
+    assign second_entry_hit[entry] = buffer_valid_q[entry] && buffer_tag_q[entry] == second_tag;
+    assign write_entry_hit[entry]  = buffer_valid_q[entry] && buffer_tag_q[entry] == write_tag;
+  end
+
+  assign first_buffered  = |first_entry_hit;
+  assign second_buffered = |second_entry_hit;
+
   // U2 SCHEDULE
-  // A build write owns its bank for the cycle. Reads stop at the first line
-  // whose bank is taken, and only lines the packer can surely hold are read.
+  // A build write owns its bank for the cycle. A line from the buffer needs
+  // no bank, so two lines of one bank are read together when one of them is
+  // buffered. Reads stop at the first line that cannot be read, and only
+  // lines the packer can surely hold are read.
   logic [1:0] room_lines;
   logic       write_valid;
   logic       write_bank;
   logic       first_bank;
   logic       second_bank;
+  logic       first_bank_free;
+  logic       second_bank_free;
   logic       issue_first;
   logic       issue_second;
+  logic       first_from_bank;
+  logic       second_from_bank;
 
   assign wr_ready_o = rst_ni;
   assign write_valid = wr_valid_i && wr_ready_o;
@@ -172,10 +220,16 @@ module tk_uop_cache_data
   assign first_bank = first_way[0];
   assign second_bank = second_way[0];
 
+  assign first_bank_free = !(write_valid && write_bank == first_bank);
+  assign second_bank_free = !(write_valid && write_bank == second_bank) &&
+      (first_buffered || second_bank != first_bank);
+
   assign issue_first = first_valid && !flush_i && room_lines != 2'd0 &&
-      !(write_valid && write_bank == first_bank);
+      (first_buffered || first_bank_free);
   assign issue_second = issue_first && second_valid && room_lines == 2'd2 &&
-      second_bank != first_bank && !(write_valid && write_bank == second_bank);
+      (second_buffered || second_bank_free);
+  assign first_from_bank = issue_first && !first_buffered;
+  assign second_from_bank = issue_second && !second_buffered;
 
   // QUEUE UPDATE
   count_t pop_count;
@@ -237,9 +291,8 @@ module tk_uop_cache_data
       .clk_o    (bank_clk)
   );
 
-  // Every line is read from its bank.
   assign lines_read_o = 2'(issue_first) + 2'(issue_second);
-  assign bank_reads_o = lines_read_o;
+  assign bank_reads_o = 2'(first_from_bank) + 2'(second_from_bank);
 
   // BANK ACCESS
   logic [BANKS-1:0]             bank_write;
@@ -259,11 +312,11 @@ module tk_uop_cache_data
   // The row does not wait for the room check, which only gates the enable.
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
     assign bank_write[bank] = write_valid && write_bank == 1'(bank);
-    assign bank_read_first[bank] = issue_first && first_bank == 1'(bank);
-    assign bank_read_second[bank] = issue_second && second_bank == 1'(bank);
+    assign bank_read_first[bank] = first_from_bank && first_bank == 1'(bank);
+    assign bank_read_second[bank] = second_from_bank && second_bank == 1'(bank);
     assign bank_enable[bank] = bank_write[bank] || bank_read_first[bank] || bank_read_second[bank];
     assign bank_row[bank] = bank_write[bank] ? write_row :
-        (first_bank == 1'(bank)) ? first_row : second_row;
+        (first_bank == 1'(bank) && !first_buffered) ? first_row : second_row;
 
     tk_ram_1p #(
         .DEPTH(ROWS),
@@ -276,6 +329,50 @@ module tk_uop_cache_data
         .wdata_i(wr_line_i),
         .rdata_o(bank_rdata[bank])
     );
+  end
+
+  // LINE BUFFER UPDATE
+  // Bank reads replace entries in turn, the older line of a cycle first, so
+  // the buffer holds the lines most recently read from the banks. A build
+  // write removes its row's copy and fence.i removes every copy. Neither can
+  // meet a fill of the same row, because a build never writes a row that a
+  // queued read pins.
+  buffer_index_t first_fill_entry;
+  buffer_index_t second_fill_entry;
+
+  assign first_fill_entry  = fill_q;
+  assign second_fill_entry = fill_q + buffer_index_t'(first_from_bank);
+
+  always_comb begin
+    buffer_valid_d = buffer_valid_q & ~(write_valid ? write_entry_hit : '0);
+    if (first_from_bank) begin
+      buffer_valid_d[first_fill_entry] = 1'b1;
+    end
+    if (second_from_bank) begin
+      buffer_valid_d[second_fill_entry] = 1'b1;
+    end
+    if (fencei_i) begin
+      buffer_valid_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_valid_q <= '0;
+      fill_q <= '0;
+    end else begin
+      buffer_valid_q <= buffer_valid_d;
+      fill_q <= fill_q + buffer_index_t'(first_from_bank) + buffer_index_t'(second_from_bank);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (first_from_bank) begin
+      buffer_tag_q[first_fill_entry] <= first_tag;
+    end
+    if (second_from_bank) begin
+      buffer_tag_q[second_fill_entry] <= second_tag;
+    end
   end
 
   // U3 READS IN FLIGHT
@@ -309,10 +406,47 @@ module tk_uop_cache_data
     end
   end
 
-  uc_line_t [READS-1:0] read_line;
+  // Each slot keeps the entry it reads from the buffer or the entry its bank
+  // read fills.
+  logic         [READS-1:0] read_buffered_q;
+  buffer_mask_t [READS-1:0] read_entry_q;
 
-  for (genvar slot = 0; slot < READS; slot++) begin : gen_read_line
-    assign read_line[slot] = read_bank_q[slot] ? bank_rdata[1] : bank_rdata[0];
+  always_ff @(posedge clk_i) begin
+    if (issue_first) begin
+      read_buffered_q[0] <= first_buffered;
+      read_entry_q[0] <= first_buffered ? first_entry_hit : buffer_mask_t'(1) << first_fill_entry;
+    end
+    if (issue_second) begin
+      read_buffered_q[1] <= second_buffered;
+      read_entry_q[1] <= second_buffered ? second_entry_hit : buffer_mask_t'(1) << second_fill_entry;
+    end
+  end
+
+  uc_line_t [READS-1:0]             bank_line;
+  logic     [READS-1:0][LINE_W-1:0] buffered_line;  // one-hot select of the entries
+  uc_line_t [READS-1:0]             read_line;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < READS; slot++) begin
+      bank_line[slot] = read_bank_q[slot] ? bank_rdata[1] : bank_rdata[0];
+      buffered_line[slot] = '0;
+      for (int unsigned entry = 0; entry < BUFFER_LINES; entry++) begin
+        buffered_line[slot] |= {LINE_W{read_entry_q[slot][entry]}} & LINE_W'(buffer_line_q[entry]);
+      end
+      read_line[slot] = read_buffered_q[slot] ? uc_line_t'(buffered_line[slot]) : bank_line[slot];
+    end
+  end
+
+  // LINE BUFFER FILL
+  // The fill does not wait on the flush, because the tag is already in.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < BUFFER_LINES; entry++) begin
+      if (read_valid_q[0] && !read_buffered_q[0] && read_entry_q[0][entry]) begin
+        buffer_line_q[entry] <= bank_line[0];
+      end else if (read_valid_q[1] && !read_buffered_q[1] && read_entry_q[1][entry]) begin
+        buffer_line_q[entry] <= bank_line[1];
+      end
+    end
   end
 
   // U4 PACKER
@@ -340,6 +474,7 @@ module tk_uop_cache_data
 `ifndef SYNTHESIS
   logic [QUEUE_COUNT_W:0] count_next;  // wide enough to show an overflow
   logic                   write_hits_pin;
+  logic                   buffer_tags_unique;
 
   assign count_next = (QUEUE_COUNT_W + 1)'(count_q) + (QUEUE_COUNT_W + 1)'(push_count) -
       (QUEUE_COUNT_W + 1)'(pop_count);
@@ -358,6 +493,18 @@ module tk_uop_cache_data
     end
   end
 
+  always_comb begin
+    buffer_tags_unique = 1'b1;
+    for (int unsigned entry = 0; entry < BUFFER_LINES; entry++) begin
+      for (int unsigned other = entry + 1; other < BUFFER_LINES; other++) begin
+        if (buffer_valid_q[entry] && buffer_valid_q[other] &&
+            buffer_tag_q[entry] == buffer_tag_q[other]) begin
+          buffer_tags_unique = 1'b0;
+        end
+      end
+    end
+  end
+
   `TK_ASSERT(queue_no_overflow_a, count_next <= (QUEUE_COUNT_W + 1)'(DEPTH))
   `TK_ASSERT(queue_no_underflow_a, pop_count <= count_q)
   `TK_ASSERT(count_bound_a, count_q <= count_t'(DEPTH))
@@ -365,7 +512,10 @@ module tk_uop_cache_data
   `TK_ASSERT(write_not_pinned_a, write_valid |-> !write_hits_pin)
   `TK_ASSERT(first_with_room_a, issue_first |-> room_lines != 2'd0)
   `TK_ASSERT(second_with_room_a, issue_second |-> room_lines == 2'd2)
-  `TK_ASSERT(reads_apart_a, issue_second |-> second_bank != first_bank)
+  `TK_ASSERT(reads_apart_a, first_from_bank && second_from_bank |-> second_bank != first_bank)
+  `TK_ASSERT(
+      buffered_write_apart_a,
+      write_valid |-> !(first_from_bank && first_tag == write_tag) && !(second_from_bank && second_tag == write_tag))
   `TK_ASSERT(no_read_in_flush_a, flush_i |-> !issue_first)
   `TK_ASSERT(read_order_a, read_valid_q[1] |-> read_valid_q[0])
   `TK_ASSERT(
@@ -377,10 +527,36 @@ module tk_uop_cache_data
   `TK_ASSERT_KNOWN(bank_enable_known_a, bank_enable)
   `TK_ASSERT_KNOWN(bank_clk_en_known_a, bank_clk_en)
   `TK_ASSERT(bank_access_clocked_a, bank_enable != '0 |-> bank_clk_en)
+  `TK_ASSERT(buffer_tags_unique_a, buffer_tags_unique)
+  `TK_ASSERT(buffer_empty_after_fencei_a, fencei_i |=> buffer_valid_q == '0)
+  `TK_ASSERT(bank_reads_counted_a, bank_reads_o <= lines_read_o)
+  `TK_ASSERT_KNOWN(buffer_valid_known_a, buffer_valid_q)
+  `TK_ASSERT_KNOWN(lines_read_known_a, lines_read_o)
+  `TK_ASSERT_KNOWN(bank_reads_known_a, bank_reads_o)
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_checks
     `TK_ASSERT(write_meets_no_read_a,
                bank_write[bank] |-> !bank_read_first[bank] && !bank_read_second[bank])
+  end
+
+  // A fill in U3 lands in the entry whose tag its read installed, which no
+  // later read can have replaced yet.
+  for (genvar slot = 0; slot < READS; slot++) begin : gen_fill_checks
+    line_tag_t fill_tag;
+
+    always_comb begin
+      fill_tag = '0;
+      for (int unsigned entry = 0; entry < BUFFER_LINES; entry++) begin
+        if (read_entry_q[slot][entry]) begin
+          fill_tag = buffer_tag_q[entry];
+        end
+      end
+    end
+
+    `TK_ASSERT(
+        fill_not_written_a,
+        write_valid && read_valid_q[slot] && !read_buffered_q[slot] |-> fill_tag != write_tag)
+    `TK_ASSERT(read_entry_one_a, read_valid_q[slot] |-> $onehot(read_entry_q[slot]))
   end
 
   for (genvar slot = 0; slot < 2; slot++) begin : gen_request_checks
@@ -395,6 +571,12 @@ module tk_uop_cache_data
   `TK_COVER(write_beside_read_c, write_valid && issue_first)
   `TK_COVER(bank_conflict_c,
             issue_first && second_valid && !issue_second && second_bank == first_bank)
+  `TK_COVER(one_bank_pair_c, issue_second && second_bank == first_bank)
+  `TK_COVER(two_buffered_c, issue_second && first_buffered && second_buffered)
+  `TK_COVER(buffered_beside_write_c,
+            issue_first && first_buffered && write_valid && write_bank == first_bank)
+  `TK_COVER(copy_removed_c, write_valid && write_entry_hit != '0)
+  `TK_COVER(fencei_empties_c, fencei_i && buffer_valid_q != '0)
   `TK_COVER(queue_full_c, count_q == count_t'(DEPTH))
   `TK_COVER(write_in_gated_mode_c, write_valid && !clk_en_i)
   `TK_COVER(read_in_gated_mode_c, issue_first && !clk_en_i)
