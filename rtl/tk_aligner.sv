@@ -154,6 +154,9 @@ module tk_aligner
     localparam int unsigned Window = b == 0 ? 0 : 1;
 
     tk_aligner_boundary u_boundary (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .valid_i      (head_valid[Window]),
         .data_i       (head[Window].data),
         .start_hw_i   (head[Window].start_hw),
         .end_hw_i     (head[Window].end_hw),

@@ -2,6 +2,14 @@
 module tk_aligner_boundary
   import tk_pkg::*;
 (
+    // ASSERTION SAMPLING
+    input logic clk_i,
+    // The reset is sampled only through disable iff.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic valid_i, // a block is held at stage P
+
     // FETCH BLOCK
     input logic      [WINDOW_BITS-1:0] data_i,
     input halfword_t                   start_hw_i,
@@ -206,5 +214,41 @@ module tk_aligner_boundary
     assign fuse_o[i+1] = kind_match && !expanded[i].illegal && !second.illegal && whole[i] &&
         second_whole && !bkpt_here[i] && !second_bkpt && !fault;
   end
+
+  // ASSERTIONS
+  `include "tk_assert.svh"
+
+`ifndef SYNTHESIS
+  logic one_slot;
+  logic normal_slots;
+  logic [HALFWORD_W:0] slot_count;
+
+  assign one_slot = tail_kind_o == SLOT_FAULT || tail_kind_o == SLOT_EMPTY;
+  assign normal_slots = tail_kind_o == SLOT_INST || tail_kind_o == SLOT_PARTIAL;
+  assign slot_count = (HALFWORD_W + 1)'($unsigned($countones(slot_mask_o)));
+
+  `TK_ASSERT(outputs_known_a, valid_i |-> !$isunknown({slot_mask_o, slot_rank_o, last_rank_o,
+                                                       fuse_o, bkpt_o, tail_kind_o, fault_high_o,
+                                                       dangling_o}))
+  `TK_ASSERT(some_slot_a, valid_i |-> slot_mask_o != '0)
+  `TK_ASSERT(single_slot_a, valid_i && one_slot |-> $onehot(slot_mask_o))
+  `TK_ASSERT(last_rank_counts_a,
+             valid_i && normal_slots |-> last_rank_o == HALFWORD_W'(slot_count - 1'b1))
+  `TK_ASSERT(slots_in_block_a,
+             valid_i && tail_kind_o != SLOT_FAULT |-> (slot_mask_o[HALFWORDS:1] & ~in_block) == '0)
+  `TK_ASSERT(carry_slot_a, valid_i && slot_mask_o[0] |-> carry_in)
+  `TK_ASSERT(fuse_on_slots_a, valid_i |-> (fuse_o & ~slot_mask_o) == '0 && !fuse_o[0])
+  `TK_ASSERT(fuse_in_normal_block_a, valid_i && !normal_slots |-> fuse_o == '0)
+  `TK_ASSERT(partial_when_taken_a, valid_i && tail_kind_o == SLOT_PARTIAL |-> taken_i && !fault)
+  `TK_ASSERT(dangling_when_not_taken_a, valid_i && dangling_o |-> !taken_i && !fault)
+  `TK_ASSERT(fault_high_on_carry_a,
+             valid_i && fault_high_o |-> tail_kind_o == SLOT_FAULT && slot_mask_o == POSITIONS'(1))
+  `TK_ASSERT(empty_without_breakpoint_a, valid_i && tail_kind_o == SLOT_EMPTY |-> bkpt_o == '0)
+
+  `TK_COVER(partial_c, valid_i && tail_kind_o == SLOT_PARTIAL)
+  `TK_COVER(empty_c, valid_i && tail_kind_o == SLOT_EMPTY)
+  `TK_COVER(dangling_c, valid_i && dangling_o)
+  `TK_COVER(fused_c, valid_i && fuse_o != '0)
+`endif
 
 endmodule

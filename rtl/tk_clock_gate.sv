@@ -26,4 +26,14 @@ module tk_clock_gate (
   assign clk_o = clk_i && enable_latched;
 `endif
 
+  // ASSERTIONS
+  // The gate has no reset, and every enable behind it comes from reset
+  // flops, so the checks run from the first edge.
+  `include "tk_assert.svh"
+
+  `TK_ASSERT_KNOWN(enable_known_a, en_i, clk_i, 1'b1)
+  `TK_ASSERT_KNOWN(test_enable_known_a, test_en_i, clk_i, 1'b1)
+  `TK_COVER(gated_c, !en_i && !test_en_i, clk_i, 1'b1)
+  `TK_COVER(clocked_c, en_i, clk_i, 1'b1)
+
 endmodule

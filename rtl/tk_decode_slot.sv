@@ -3,6 +3,14 @@ module tk_decode_slot
   import tk_pkg::*;
   import tk_isa_pkg::*;
 (
+    // ASSERTION SAMPLING
+    input logic clk_i,
+    // The reset is sampled only through disable iff.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic valid_i, // the slot holds an instruction for D1
+
     // The fusion and block-end flags are consumed by the group logic.
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t             slot_i,
@@ -580,5 +588,43 @@ module tk_decode_slot
       default: ;
     endcase
   end
+
+  // ASSERTIONS
+  `include "tk_assert.svh"
+
+`ifndef SYNTHESIS
+  logic inst_slot;
+
+  assign inst_slot = slot_i.kind == SLOT_INST;
+
+  `TK_ASSERT(outputs_known_a, valid_i |-> !$isunknown({uop_o, nop_o, illegal_o, illegal_imm_o,
+                                                       inst_o}))
+  `TK_ASSERT(compressed_matches_bits_a,
+             valid_i && inst_slot |-> slot_i.compressed == (slot_i.bits[1:0] != 2'b11))
+  `TK_ASSERT(compressed_in_low_half_a, valid_i && slot_i.compressed |-> slot_i.bits[31:16] == '0)
+  `TK_ASSERT(full_length_unexpanded_a,
+             valid_i && inst_slot && !slot_i.compressed |-> inst_o == slot_i.bits)
+  `TK_ASSERT(expanded_is_full_a, valid_i && inst_slot && !expanded.illegal |-> inst_o[1:0] == 2'b11)
+  `TK_ASSERT(
+      length_of_instruction_a,
+      valid_i && inst_slot |-> uop_o.length == (slot_i.compressed ? LENGTH_HALF : LENGTH_FULL))
+  `TK_ASSERT(length_of_partial_a,
+             valid_i && slot_i.kind == SLOT_PARTIAL |-> uop_o.length == LENGTH_FULL)
+  `TK_ASSERT(length_of_fault_a,
+             valid_i && slot_i.kind == SLOT_FAULT |-> uop_o.length == LENGTH_HALF)
+  `TK_ASSERT(one_count_a, valid_i |-> uop_o.count == COUNT_W'(1))
+  `TK_ASSERT(nop_only_plain_a,
+             valid_i && nop_o |-> inst_slot && !slot_i.bkpt && !slot_i.straddler && !illegal_o)
+  `TK_ASSERT(illegal_only_plain_a, valid_i && illegal_o |-> inst_slot && !slot_i.bkpt)
+  `TK_ASSERT(exception_without_operation_a,
+             valid_i && uop_o.exc != EXC_NONE |-> uop_o.op == OP_NONE && uop_o.rd_file == RF_NONE)
+  `TK_ASSERT(no_zero_destination_a, valid_i && uop_o.rd_file == RF_INT |-> uop_o.rd != REG_ZERO)
+  `TK_ASSERT(illegal_immediate_width_a,
+             valid_i && slot_i.compressed |-> illegal_imm_o[IMM_W-1:16] == '0)
+
+  `TK_COVER(compressed_c, valid_i && inst_slot && slot_i.compressed)
+  `TK_COVER(nop_c, valid_i && nop_o)
+  `TK_COVER(illegal_c, valid_i && illegal_o)
+`endif
 
 endmodule

@@ -70,6 +70,9 @@ module tk_decoder
 
   for (genvar i = 0; i < ALIGN_WIDTH; i++) begin : g_slot
     tk_decode_slot u_decode_slot (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .valid_i      (slot_valid_i[i]),
         .slot_i       (slot_i[i]),
         .uop_o        (slot_uop[i]),
         .nop_o        (slot_nop[i]),

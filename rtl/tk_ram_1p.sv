@@ -170,4 +170,23 @@ module tk_ram_1p #(
 
   end
 
+  // ASSERTIONS
+  // The wrapper has no reset, and its callers hold the enable low in reset,
+  // so the checks run from the first edge of the clock it is given.
+  `include "tk_assert.svh"
+
+`ifndef SYNTHESIS
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+  `TK_ASSERT_KNOWN(enable_known_a, en_i, clk_i, 1'b1)
+  `TK_ASSERT(access_known_a, en_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
+
+  if (DEPTH < (1 << ADDR_W)) begin : g_range_check
+    `TK_ASSERT(row_in_range_a, en_i |-> {1'b0, addr_i} < (ADDR_W + 1)'(DEPTH), clk_i, 1'b1)
+  end
+
+  `TK_COVER(read_c, en_i && !we_i, clk_i, 1'b1)
+  `TK_COVER(write_c, en_i && we_i, clk_i, 1'b1)
+`endif
+
 endmodule
