@@ -496,14 +496,51 @@ Micro-op cache
   the write slot and are hidden from lookups in that cycle.
 - A read request marks its entry's ways *used* one cycle after it leaves
   U1, and a refused build clears its set's marks.
-- A read request stays *pinned* until its last line has been read from its
-  bank. An allocation never takes a pinned way.
-- U2 reads up to one line per bank per cycle, in block order, across the
-  queued requests. A build's line write takes its bank ahead of a read. U3
-  registers the data and U4 packs it into groups of up to six micro-ops,
-  with each micro-op's ``seq`` set to its block and ``path`` to 1. An empty
-  block's line is read like any other and leaves the packer as a group of
-  its own with no micro-op.
+- A read request stays *pinned* until its last line has been read, from its
+  bank or from the line buffer. An allocation never takes a pinned way.
+- U2 reads up to two lines per cycle, in block order, across the queued
+  requests. Each line comes from the line buffer or from its bank, and each
+  bank serves one line per cycle. A build's line write takes its bank ahead
+  of a read. U3 registers the data and U4 packs it into groups of up to six
+  micro-ops, with each micro-op's ``seq`` set to its block and ``path`` to 1.
+  An empty block's line is read like any other and leaves the packer as a
+  group of its own with no micro-op.
+
+Line buffer
+~~~~~~~~~~~
+
+``tk_uop_cache_data`` keeps the four lines most recently read from the data
+banks in flops. Each entry holds a valid bit, the set and way of its line
+(which give its bank and row) and the line. A loop of up to four lines then
+streams at two lines per cycle, whichever banks its lines sit in.
+
+- U2 compares the set and way of both candidate lines with the four entries.
+  A line that hits is taken from the buffer and its bank enable stays low,
+  so two lines of one bank are read in one cycle when one of them is
+  buffered. Two bank reads that meet in one bank are still serialized, and
+  a build write still takes its bank, but not a buffered read of that bank.
+- Every bank read replaces one entry, in turn, with the older line of a
+  cycle taken first. Its tag and valid bit are written at the end of U2 and
+  its line at the end of U3, from the bank output that U3 also passes to
+  the packer. A buffered read keeps a one-hot pointer to its entry, and U3
+  selects the line with it.
+- The tag leads its line by one cycle, as the bank's output does, so a hit
+  in U2 always finds its own line in U3. A hit on an entry that a bank read
+  of the same cycle replaces still reads the old line, because the new one
+  lands a cycle later.
+- A build write clears the valid bit of its row's entry in the write cycle.
+  No bank read of that row can be in U2 or U3 then. Such a read was queued,
+  and so pinned its way, at some cycle between the build's plan and its
+  write, and the build never writes a way that was pinned in that time.
+  Assertions check both stages. fence.i clears every valid bit together
+  with the tags' flash clear, and reset clears them as well.
+- A flush keeps the buffered lines, which are still copies of their rows,
+  and the fills in U3 complete.
+
+``lines_read_o`` gives the lines read for requests in the cycle and
+``bank_reads_o`` those of them that read a bank, for ``CNT_UOC_LINES`` and
+``CNT_UOC_BANK_READS``. The buffer and its select sit on the free clock, so
+a buffered read never needs its bank clocked.
 
 Build
 ~~~~~
@@ -613,7 +650,7 @@ The micro-op cache data banks sit behind one ``tk_clock_gate`` inside
        in the cycle before
    * - read queued
      - read queue count
-     - a request waits for a line read
+     - a request waits for a line read, from a bank or the line buffer
    * - build write
      - build state ``BUILD_WRITE``
      - a line is written this cycle
@@ -622,4 +659,8 @@ The path controller's flop covers the cycle after a hit, which is the cycle
 U2 makes the block's first read, so no wake delay is needed. The other two
 terms let every access clock its bank on its own, so reads left in the queue
 after a switch to legacy mode and the build writes of legacy mode never meet
-a gated bank. The queue and packer stay on the free clock.
+a gated bank. The queue, the line buffer and the packer stay on the free
+clock. A queued read clocks the banks even when its lines are buffered,
+because the buffer compare settles in U2, too late for an enable that is
+taken from a flop. Its bank enable stays low, so the bank is clocked but not
+accessed.

@@ -46,7 +46,9 @@ predictor ══2══► FTQ (32) ══2══► U1 ────┬─► re
   fault, breakpoint and partial-instruction micro-ops.
 - Micro-op cache of 32 sets by 8 ways of six-micro-op lines, tags in flops,
   two lookups per cycle (the second keyed on the first's carry-out), two
-  data banks read one line each per cycle, a 6-wide packer, entries of one
+  data banks read one line each per cycle behind a buffer of the last four
+  lines read, so that two lines per cycle come from any mix of buffer and
+  banks, a 6-wide packer, entries of one
   to three lines and zero-micro-op entries, at most three ways per window,
   inclusion pointers with invalidation by eviction notice, ASID, sfence.vma
   and fence.i, a build buffer with a duplicate check and pinned ways, used
