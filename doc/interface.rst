@@ -943,7 +943,8 @@ below, not the path of each block.
   every line is chosen at allocation from the way it is written to, and the
   first line of an entry prefers the bank given by its set's parity.
 - The four lines most recently read from the data banks are kept in a line
-  buffer. A line found there is not read from its bank (``CNT_UOC_BANK_READS``
+  buffer, and of two lines read from the banks in one cycle the one earlier
+  in block order counts as read first. A line found there is not read from its bank (``CNT_UOC_BANK_READS``
   counts only bank reads), and a build write to a row removes that row's
   buffered copy in the same cycle. Up to two lines per cycle are read, from
   any mix of the buffer and the two banks, and two reads that meet in one
