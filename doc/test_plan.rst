@@ -241,9 +241,103 @@ Micro-op cache unit testbench
 
 ``make test-uop-cache`` drives ``tk_uop_cache`` alone at four sizes (32x8,
 the shipped size, 8x4, 64x8 and 4x2) against its own model
-(dv/uop_cache). Its 44 tests run at ``SEED``. The random tests are
-checked by the model in every cycle, and a lookup that hits with no valid
-entry in the model is a stale delivery and fails the run.
+(dv/uop_cache). Its 55 tests run at ``SEED`` (54 at 8x4 and 4x2, where
+``bank_same_unbuffered`` is skipped and says so, because fewer than six
+sets share a parity). The random tests are checked by the model in every
+cycle, and a lookup that hits with no valid entry in the model is a stale
+delivery and fails the run.
+
+The model keys an entry without its end and applies one predicate to
+every lookup, to the check at the aligner and to the check in the write
+slot: the key matches, the block's end is a cut of the entry, and the block
+is not taken at the entry's end when the entry carries out. A hit must
+deliver the entry's micro-ops up to the block's end and no others. The
+testbench also checks the unit's line events in every run:
+
+- ``lines_read_o`` summed over a run lies between the lines of the reads
+  whose last micro-op was taken and the lines of every read sent (a
+  redirect may drop a read half done). A read needs the lines that hold
+  the block's micro-ops, one for a block with none.
+- ``bank_reads_o`` is never above ``lines_read_o`` in a cycle.
+- ``no_cut_o`` summed over a run lies between the legacy blocks that
+  certainly meet a longer entry with no cut at their end and those that
+  may. A block whose entry came or went within eight cycles of its check
+  counts only towards the upper bound.
+- The hit's line count may name the lines the block reads or the whole
+  entry. The carry-out flag is checked only for a block that is not
+  taken, because a taken block hands over no halfword.
+
+These tests cover the prefix, replacement and line buffer rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``prefix_hits``
+     - prefixes of the longest entry that fits, ending at a cut after 1 to
+       15 micro-ops, each reading exactly the lines it needs, then fetched
+       on the legacy path and never built; other starts and carry-in miss
+   * - ``prefix_carry_out``
+     - a body ``[0..11]`` cached, then its exit block ``[0..15]`` with a
+       dangling halfword replaces it; the body and the blocks taken at 13
+       and 14 hit the carry-out entry, the block taken at 15 does not, and
+       the straddler's block hits behind the exit block
+   * - ``no_cut_pair_first``
+     - blocks ending on the first instruction of a fused pair of a longer
+       entry miss, are not built and are counted once each in ``no_cut_o``;
+       a block taken on the first halfword of a 32-bit instruction is never
+       built
+   * - ``replace_longer``
+     - a longer block replaces a shorter entry with no abort, and the
+       shorter block then hits the new entry and is not built again
+   * - ``replace_read_in_flight``
+     - a replacing build meets a read of the old entry held in the packer
+       (the old line buffered too); the read delivers the old micro-ops and
+       the build still completes. The old and new lines come from ways with
+       different bytes, so a write over the pinned row shows in the data
+   * - ``replace_invalidated``
+     - the old entry's line is invalidated while the replacing build waits,
+       and the build completes; then a notice on the line both read drops
+       the build while a held read of the old entry still delivers it
+   * - ``replace_sfence``
+     - sfence.vma of the entry's ASID while a replacing build waits: the
+       build aborts, both miss, and the build after the redirect completes
+   * - ``taken_inside_after_fence_i``
+     - after fence.i a block taken at its dangling halfword 15 is never
+       built, the block not taken is built with carry-out, and the taken
+       block still misses
+   * - ``buffer_repeat``
+     - one line read eight times costs one bank read; five lines read in
+       turn and then the first and last again cost six
+   * - ``buffer_write_and_fence_i``
+     - a build write to a buffered row (a one-line replacement from a way
+       with other bytes) removes the copy, so the first read after it is a
+       bank read with the new micro-ops; after fence.i the rebuilt line is
+       read from its bank
+   * - ``bank_same_unbuffered``
+     - six one-line entries in bank 0 read two per cycle in turn, which the
+       four-line buffer cannot hold, so the reads of a cycle are
+       serialized (0.90 to 1.10 blocks per cycle)
+
+The new rules changed five earlier tests. ``lookup_key_fields`` now expects
+a hit for an earlier end at a cut and a miss for a later one.
+``bank_same_serialize`` became ``bank_same_buffered``: two one-line entries
+in one bank stay in the line buffer, so the loop must reach 0.90
+iterations per cycle instead of 0.45 to 0.55, and ``bank_same_unbuffered``
+keeps the serialization check. In ``taken_flag_key`` and
+``duplicate_dropped`` a block that an entry serves is kept out of the build
+buffer at the aligner, so it is never captured and no abort is counted. A
+taken block that ends inside an instruction is never built, and the
+documents no longer fix whether it is captured and aborted first, so
+``abort_partial_marker`` and ``taken_flag_key`` accept 0 or 1 abort for it.
+
+Every random test also cuts 6% of its blocks short, taken at an earlier cut
+or (one in four) at the first instruction of a pair or the first halfword
+of a 32-bit instruction, and starts its loop again behind them. This gives
+prefix hits, replacements when the whole block comes back, blocks with no
+cut and re-reads of buffered lines. A random test fails when it saw no
+prefix hit, no replacement or no line read from the buffer.
 
 Where the model leaves a choice to the unit it widens its expectation
 rather than guess. We use this in two places:
@@ -251,6 +345,13 @@ rather than guess. We use this in two places:
 - The tags plan a build's ways before its slot, so the ways that an
   invalidation frees in the slot cycle count as taken, and the build may
   evict an entry then.
+- The check at the aligner may be made in any cycle from the window report
+  to the capture, so a block whose entry came, went or was planned over in
+  that time may be captured or not. A replacing build makes the old entry
+  uncertain from its slot on, because a lookup misses from the cycle the
+  old tags leave.
+- When a read pins the ways of the entry that a build replaces, the build
+  may wait for the read. The model gives it up to 400 cycles.
 - A carry-in build inherits the mark of the block before it. A block
   behind a cached block is also marked by the line its handed-over
   halfword came from, so the build after it may be dropped by a notice on
@@ -646,6 +747,15 @@ Cases not covered yet
 
 Known weaknesses
 ----------------
+
+- The unit testbench cannot tell the line buffer's clear by fence.i apart
+  from the clear by a build write. fence.i also removes every entry, and a
+  row is read again only after a build has written it. Only the bank-read
+  count after the rebuild shows it.
+- A prefix and the entry that replaces it deliver the same micro-ops when
+  both were built from the same bytes, so a read that took the new line
+  would pass. The unit tests that need to see this move the line to a way
+  whose bytes changed before the replacing build.
 
 - The harness cannot see which blocks read a line before a snoop's
   invalidation. It lets off every block that uses a snooped line once L2

@@ -288,6 +288,20 @@ class Code {
     }
     return result;
   }
+  // Ends that are no cut: the first instruction of a fused pair, and the
+  // first halfword of a 32-bit instruction
+  std::vector<unsigned> inner_ends(uint64_t window, unsigned start, bool carry) const {
+    std::vector<unsigned> result;
+    unsigned hw = carry ? 1 : start;
+    while (hw <= 15) {
+      unsigned length = chunk(window, hw);
+      if (length >= 3 && hw + length - 3 <= 15) result.push_back(hw + length - 3);
+      if (length == 2) result.push_back(hw);
+      if (hw + length - 1 > 15) break;
+      hw += length;
+    }
+    return result;
+  }
   bool dangles(uint64_t window, unsigned start, bool carry) const {
     unsigned hw = carry ? 1 : start;
     while (hw <= 15) {
@@ -347,11 +361,22 @@ class Code {
       unsigned length = chunk(block.window, hw);
       if (hw + length - 1 > block.end) {
         if (block.taken) {
-          Uop partial;
-          partial.pc = (base + 2 * hw) & kVaMask;
-          partial.length = 4;
-          partial.exc = uc::kExcPartial;
-          result.push_back(partial);
+          // A chunk of three or four halfwords is a fused pair whose first
+          // instruction is 16 or 32 bits. A block that ends on that first
+          // instruction delivers it unfused.
+          unsigned first = length >= 3 ? length - 2 : length;
+          if (hw + first - 1 <= block.end) {
+            result.push_back(make(base + 2 * hw, first,
+                                  (block.window << 20) ^ (hw << 12) ^ version ^ 0x5a5aull));
+            hw += first;
+          }
+          if (hw <= block.end) {
+            Uop partial;
+            partial.pc = (base + 2 * hw) & kVaMask;
+            partial.length = 4;
+            partial.exc = uc::kExcPartial;
+            result.push_back(partial);
+          }
         }
         break;
       }
@@ -405,7 +430,7 @@ class Bench;
 struct Item {
   enum Kind {
     kBlock, kDrain, kIdle, kFlush, kEvict, kSfence, kFencei, kBkpt, kProbe, kReset, kCall,
-    kHoldDecoder, kHoldWindows, kHoldGrant, kDecoderBudget
+    kHoldDecoder, kHoldWindows, kHoldGrant, kDecoderBudget, kHoldPacker
   } kind = kBlock;
   Block block;
   unsigned cycles = 0;
@@ -436,6 +461,10 @@ struct Stats {
   uint64_t groups = 0, uops = 0, empty_groups = 0, lookups = 0, hits = 0, reads = 0,
            legacy = 0, built = 0, aborted = 0, grants = 0, late_grants = 0, notices = 0,
            first_transfer = 0, last_transfer = 0, multi_block_groups = 0, two_block_reads = 0;
+  // Lines of the reads sent and of the reads whose last micro-op was taken,
+  // and the unit's line events
+  uint64_t lines_sent = 0, lines_done = 0, lines_read = 0, bank_reads = 0, no_cut = 0,
+           prefix_hits = 0;
 };
 
 // BENCH
@@ -491,6 +520,14 @@ class Bench {
     if (model_.stats.ambiguous_starts)
       report("bench: " + std::to_string(model_.stats.ambiguous_starts) +
              " captures started while the build buffer state was open");
+    if (stats.lines_read < stats.lines_done || stats.lines_read > stats.lines_sent)
+      report("lines_read_o counted " + std::to_string(stats.lines_read) +
+             " lines, the served blocks need " + std::to_string(stats.lines_done) + " to " +
+             std::to_string(stats.lines_sent));
+    const uc::ModelStats& m = model_.stats;
+    if (stats.no_cut < m.no_cut_min || stats.no_cut > m.no_cut_max)
+      report("no_cut_o counted " + std::to_string(stats.no_cut) + " blocks, expected " +
+             std::to_string(m.no_cut_min) + " to " + std::to_string(m.no_cut_max));
     return errors == 0;
   }
 
@@ -499,6 +536,9 @@ class Bench {
   unsigned aborted_count() const { return unsigned(stats.aborted); }
   bool slot_req() const { return slot_req_now_; }
   const HitInfo& last_info(unsigned slot) const { return last_info_[slot]; }
+  uint64_t lines_read() const { return stats.lines_read; }
+  uint64_t bank_reads() const { return stats.bank_reads; }
+  uint64_t no_cut() const { return stats.no_cut; }
   bool last_hit(unsigned slot) const { return last_hit_[slot]; }
 
  private:
@@ -519,6 +559,7 @@ class Bench {
     // Micro-op cache path
     std::vector<Uop> expect;
     size_t delivered = 0;
+    unsigned lines = 0;
   };
 
   struct Events {
@@ -617,6 +658,10 @@ class Bench {
         return;
       case Item::kHoldGrant:
         hold_grant_ = item.flag;
+        consumed = true;
+        return;
+      case Item::kHoldPacker:
+        hold_packer_ = item.flag;
         consumed = true;
         return;
       case Item::kDecoderBudget:
@@ -811,7 +856,8 @@ class Bench {
 
     // Packer
     bool front_uoc = !flights_.empty() && flights_.front().uoc;
-    top_->pack_ready_i = !events_.flush && front_uoc && chance(settings.pack_ready_percent);
+    top_->pack_ready_i =
+        !events_.flush && front_uoc && !hold_packer_ && chance(settings.pack_ready_percent);
 
     if (events_.flush) {
       top_->flush_i = 1;
@@ -827,6 +873,15 @@ class Bench {
     }
     check_pack();
     bool built = top_->built_o, aborted = top_->aborted_o;
+    unsigned lines = top_->lines_read_o, banks = top_->bank_reads_o, no_cut = top_->no_cut_o;
+    if (banks > lines)
+      report("bank_reads_o " + std::to_string(banks) + " above lines_read_o " + std::to_string(lines));
+    if (lines > 2) report("lines_read_o " + std::to_string(lines) + " above two lines per cycle");
+    stats.lines_read += lines;
+    stats.bank_reads += banks;
+    stats.no_cut += no_cut;
+    if (lines) trace("lines read " + std::to_string(lines) + ", from banks " + std::to_string(banks));
+    if (no_cut) trace("no_cut_o " + std::to_string(no_cut));
     slot_req_now_ = top_->slot_req_o;
     stats.built += built;
     stats.aborted += aborted;
@@ -860,10 +915,13 @@ class Bench {
     }
     if (!hit) return false;
     const Entry& entry = *expect.entry;
-    if (info.lines != entry.lines)
+    // A prefix may name the lines it reads or the whole entry; lines_read_o
+    // shows which are read
+    if (info.lines != entry.lines && info.lines != expect.entry_lines)
       report("hit " + where + " gives " + std::to_string(info.lines) + " lines, expected " +
-             std::to_string(entry.lines));
-    if (info.carry_out != entry.carry_out)
+             std::to_string(entry.lines) + " or the entry's " + std::to_string(expect.entry_lines));
+    // Only a block that is not taken hands its dangling halfword over
+    if (!key.taken && info.carry_out != entry.carry_out)
       report("hit " + where + " gives carry_out " + std::to_string(info.carry_out));
     if (entry.carry_out && info.carry_bits != entry.carry_bits)
       report("hit " + where + " gives carry_bits " + uc::hex(info.carry_bits) + ", expected " +
@@ -1002,8 +1060,11 @@ class Bench {
           uop.seq = flight.seq;
           uop.path = 1;
         }
+        flight.lines = expect->entry->lines;
+        stats.lines_sent += flight.lines;
+        if (expect->prefix) ++stats.prefix_hits;
         ++stats.reads;
-        model_.read_sent(flight.seq, expect->entry->key, expect->entry->lines);
+        model_.read_sent(flight.seq, expect->entry->key, expect->entry_lines);
         model_.uoc_block(flight.seq);
         stream_mode_ = true;
         last_uoc_carry_ = expect->entry->carry_out;
@@ -1029,6 +1090,8 @@ class Bench {
         report_block.carry_ptr_valid = flight.uoc_carry;
         report_block.carry_ptr = flight.uoc_carry_ptr;
         report_block.fault = block.fault;
+        std::vector<Uop> uops = code_.uops(block, 0, 0, 0);
+        report_block.ends_inside = block.taken && !uops.empty() && uops.back().exc == uc::kExcPartial;
         model_.legacy(report_block);
         ++stats.legacy;
         if (block.route == Block::kAuto || block.route == Block::kLegacy) stream_mode_ = false;
@@ -1228,6 +1291,7 @@ class Bench {
       } else if (done != 1) {
         report("empty block's group reports " + std::to_string(done) + " blocks done");
       }
+      stats.lines_done += front.lines;
       model_.read_done(front.seq);
       flights_.pop_front();
       return;
@@ -1265,6 +1329,7 @@ class Bench {
              " ended in it");
     if (ended > 1 || (ended == 1 && index < flights_.size() && flights_[index].delivered)) ++stats.multi_block_groups;
     for (unsigned i = 0; i < ended; ++i) {
+      stats.lines_done += flights_.front().lines;
       model_.read_done(flights_.front().seq);
       flights_.pop_front();
     }
@@ -1292,7 +1357,7 @@ class Bench {
   uint64_t drain_since_ = 0;
   unsigned drain_wait_ = 0;
   uint64_t quiet_until_ = 0;
-  bool hold_decoder_ = false, hold_windows_ = false, hold_grant_ = false;
+  bool hold_decoder_ = false, hold_windows_ = false, hold_grant_ = false, hold_packer_ = false;
   bool grant_request_ = false;
   int decoder_budget_ = -1;
   bool grant_armed_ = true;
@@ -1521,7 +1586,9 @@ void test_lookup_key_fields(Context& context) {
   items.push_back(probe_item(with(key, [](Key& k) { k.xlate = false; }), Tri::kNo));
   items.push_back(probe_item(with(key, [](Key& k) { k.start = 3; }), Tri::kNo));
   items.push_back(probe_item(with(key, [](Key& k) { k.start = 1; }), Tri::kNo));
-  items.push_back(probe_item(with(key, [](Key& k) { k.end = 6; }), Tri::kNo));
+  // The end is no part of the key: an earlier cut is a prefix, a later end misses
+  items.push_back(probe_item(with(key, [](Key& k) { k.end = 6; }), Tri::kYes));
+  items.push_back(probe_item(with(key, [](Key& k) { k.end = 2; }), Tri::kYes));
   items.push_back(probe_item(with(key, [](Key& k) { k.end = 8; }), Tri::kNo));
   items.push_back(probe_item(with(key, [](Key& k) { k.carry = true; }), Tri::kNo));
   // An entry with no dangling halfword serves the block taken or not
@@ -1630,12 +1697,12 @@ void test_bank_same(Context& context) {
   items.push_back(probe_item(c.key(), Tri::kYes));
   items.push_back(expect_bank(0, unsigned(wc & 1), "second entry"));
   stream_loop(items, a, c, kIterations);
-  run_list(context, "bank_same_serialize", code, items, nullptr, [=](Bench& bench) {
+  // Both lines stay in the line buffer, so the two reads of a cycle meet no bank
+  run_list(context, "bank_same_buffered", code, items, nullptr, [=](Bench& bench) {
     double iterations = rate(bench.stats, kIterations);
     char text[96];
-    std::snprintf(text, sizeof text, "%.3f iterations per cycle, expected 0.45 to 0.55", iterations);
-    if (iterations < 0.45 || iterations > 0.55)
-      bench.report(std::string("two one-line entries in one bank: ") + text);
+    std::snprintf(text, sizeof text, "%.3f iterations per cycle, target 0.90", iterations);
+    if (iterations < 0.90) bench.report(std::string("two buffered one-line entries in one bank: ") + text);
     return std::string(text);
   });
 }
@@ -1758,7 +1825,7 @@ void test_duplicate(Context& context) {
   items.push_back(probe_item(t.key(), Tri::kYes));
   items.push_back(snapshot(counts));
   build(items, t);
-  items.push_back(expect_counts(counts, 0, 1, 1, "T fetched again alone"));
+  items.push_back(expect_counts(counts, 0, 0, 0, "T fetched again alone, served at the aligner"));
   deliver(items, t);
   deliver(items, h);
   run_list(context, "duplicate_dropped", code, items);
@@ -2212,13 +2279,16 @@ void test_taken_key(Context& context) {
   build(items, dangling);
   items.push_back(snapshot(counts));
   build(items, partial);
-  items.push_back(expect_counts(counts, 0, 1, 1, "block ending in a partial marker"));
+  // A taken block that ends inside an instruction is never built, captured or not
+  items.push_back(expect_counts(counts, 0, 0, 1, "block ending in a partial marker"));
   items.push_back(probe_item(partial.key(), Tri::kNo));
   items.push_back(probe_item(dangling.key(), Tri::kYes));
   items.push_back(snapshot(counts));
   build(items, fallthrough);
   build(items, taken);
-  items.push_back(expect_counts(counts, 1, 1, 1, "blocks that differ only in the taken flag"));
+  // The taken block is served by the entry of the block not taken, so it is
+  // kept out of the build buffer
+  items.push_back(expect_counts(counts, 1, 0, 0, "blocks that differ only in the taken flag"));
   items.push_back(probe_item(fallthrough.key(), Tri::kYes));
   items.push_back(probe_item(taken.key(), Tri::kYes));
   deliver(items, fallthrough);
@@ -2238,7 +2308,7 @@ void test_abort_partial(Context& context) {
   std::vector<Item> items;
   items.push_back(snapshot(counts));
   build(items, bad);
-  items.push_back(expect_counts(counts, 0, 1, 1, "abort_partial_marker"));
+  items.push_back(expect_counts(counts, 0, 0, 1, "abort_partial_marker"));
   items.push_back(probe_item(bad.key(), Tri::kNo));
   items.push_back(snapshot(counts));
   build(items, clean);
@@ -2342,6 +2412,437 @@ void test_reset(Context& context) {
   run_list(context, "reset_in_traffic", code, items);
 }
 
+// LINE EVENTS
+struct Lines {
+  uint64_t read = 0, bank = 0, no_cut = 0;
+};
+Item line_snapshot(std::shared_ptr<Lines> lines) {
+  return call_item([lines](Bench& bench) {
+    lines->read = bench.lines_read();
+    lines->bank = bench.bank_reads();
+    lines->no_cut = bench.no_cut();
+    return true;
+  });
+}
+// A negative count is not checked
+Item expect_lines(std::shared_ptr<Lines> at, int read, int bank, int no_cut, const std::string& what) {
+  return call_item([=](Bench& bench) {
+    uint64_t r = bench.lines_read() - at->read, b = bench.bank_reads() - at->bank,
+             n = bench.no_cut() - at->no_cut;
+    if ((read >= 0 && r != uint64_t(read)) || (bank >= 0 && b != uint64_t(bank)) ||
+        (no_cut >= 0 && n != uint64_t(no_cut)))
+      bench.report(what + ": lines_read_o " + std::to_string(r) + ", bank_reads_o " +
+                   std::to_string(b) + ", no_cut_o " + std::to_string(n) + " (expected " +
+                   (read >= 0 ? std::to_string(read) : "any") + ", " +
+                   (bank >= 0 ? std::to_string(bank) : "any") + ", " +
+                   (no_cut >= 0 ? std::to_string(no_cut) : "any") + ")");
+    return true;
+  });
+}
+Item move_line(uint64_t window, unsigned way) {
+  return call_item([=](Bench& bench) {
+    bench.code().force_way(window, way);
+    return true;
+  });
+}
+
+// Start of the longest entry of one-halfword instructions that fits the line limit
+unsigned long_start() { return kLimit >= 3 ? 0 : 16 - 6 * kLimit; }
+
+// PREFIXES
+void test_prefix_hits(Context& context) {
+  Code code(context.seed + 21);
+  uint64_t w = kBase + 608;
+  code.force_uniform(w, 1);
+  unsigned start = long_start();
+  Block whole = make_block(w, start, 15, false);
+  auto lines = std::make_shared<Lines>();
+  auto counts = std::make_shared<Counts>();
+  std::vector<Item> items;
+  build(items, whole);
+  for (unsigned length : {1u, 5u, 6u, 7u, 12u, 13u, 15u}) {
+    unsigned end = start + length - 1;
+    if (end >= 15) continue;
+    Block part = make_block(w, start, end, true);
+    items.push_back(probe_item(part.key(), Tri::kYes));
+    items.push_back(line_snapshot(lines));
+    deliver(items, part);
+    items.push_back(expect_lines(lines, int(uc::Model::lines_for(length)), -1, 0,
+                                 "prefix of " + std::to_string(length) + " micro-ops"));
+    items.push_back(snapshot(counts));
+    build(items, part);
+    items.push_back(expect_counts(counts, 0, 0, 0, "served prefix fetched on the legacy path"));
+  }
+  items.push_back(probe_item(with(whole.key(), [](Key& k) { k.carry = true; }), Tri::kNo));
+  items.push_back(probe_item(with(whole.key(), [](Key& k) { k.start += 1; }), Tri::kNo));
+  // Taken at the entry's end with no dangling halfword is served too
+  items.push_back(probe_item(with(whole.key(), [](Key& k) { k.taken = true; }), Tri::kYes));
+  items.push_back(line_snapshot(lines));
+  deliver(items, whole);
+  items.push_back(expect_lines(lines, int(uc::Model::lines_for(16 - start)), -1, 0, "whole entry"));
+  run_list(context, "prefix_hits", code, items);
+}
+
+// A loop body [0..11] is cached, and its exit block [0..15] ends on a
+// dangling halfword. The exit block replaces the body's entry with one that
+// carries out, and the body must still hit it.
+void test_prefix_carry_out(Context& context) {
+  Code code(context.seed + 22);
+  uint64_t w0 = kBase + 641, w1 = w0 + 1;
+  code.force(w0, 0, {4, 4, 4, 2, 1, 2});
+  code.force_uniform(w1, 1);
+  Block body = make_block(w0, 0, 11, true);
+  Block exit = make_block(w0, 0, 15, false);
+  Block next = make_block(w1, 0, 5, true, true, true);
+  auto counts = std::make_shared<Counts>();
+  std::vector<Item> items;
+  build(items, body);
+  deliver(items, body);
+  items.push_back(snapshot(counts));
+  build(items, exit);
+  items.push_back(expect_counts(counts, 1, 0, 0, "exit block replacing the body's entry"));
+  items.push_back(probe_item(body.key(), Tri::kYes));
+  items.push_back(probe_item(with(body.key(), [](Key& k) { k.end = 13; }), Tri::kYes));
+  items.push_back(probe_item(with(body.key(), [](Key& k) { k.end = 14; }), Tri::kYes));
+  items.push_back(probe_item(with(body.key(), [](Key& k) { k.end = 15; }), Tri::kNo));
+  items.push_back(probe_item(exit.key(), Tri::kYes));
+  for (int round = 0; round < 3; ++round) deliver(items, body);
+  build(items, next);
+  for (int round = 0; round < 4; ++round) {
+    items.push_back(routed(exit, Block::kUoc));
+    items.push_back(routed(next, Block::kUoc));
+    items.push_back(marker(Item::kDrain));
+    deliver(items, body);
+  }
+  run_list(context, "prefix_carry_out", code, items);
+}
+
+// Blocks that end on the first instruction of a fused pair of a longer entry
+// are not served and not built, and each is counted in no_cut_o
+void test_no_cut(Context& context) {
+  Code code(context.seed + 23);
+  uint64_t w = kBase + 672;
+  code.force(w, 0, {3, 3, 3, 3, 2, 2});
+  Block whole = make_block(w, 0, 15, false);
+  Block at_first = make_block(w, 0, 3, true);   // the 16-bit first instruction of the second pair
+  Block inside = make_block(w, 0, 4, true);     // the first halfword of that pair's 32-bit second
+  Block at_cut = make_block(w, 0, 5, true);
+  auto counts = std::make_shared<Counts>();
+  auto lines = std::make_shared<Lines>();
+  std::vector<Item> items;
+  build(items, whole);
+  items.push_back(probe_item(at_first.key(), Tri::kNo));
+  items.push_back(probe_item(inside.key(), Tri::kNo));
+  items.push_back(probe_item(at_cut.key(), Tri::kYes));
+  for (int round = 0; round < 3; ++round) {
+    items.push_back(snapshot(counts));
+    items.push_back(line_snapshot(lines));
+    build(items, at_first);
+    items.push_back(expect_counts(counts, 0, 0, 0, "block ending at a pair's first instruction"));
+    items.push_back(expect_lines(lines, 0, 0, 1, "block ending at a pair's first instruction"));
+  }
+  items.push_back(snapshot(counts));
+  build(items, inside);
+  build(items, inside);
+  items.push_back(expect_counts(counts, 0, 0, 2, "taken block ending inside an instruction"));
+  items.push_back(probe_item(whole.key(), Tri::kYes));
+  items.push_back(probe_item(at_first.key(), Tri::kNo));
+  deliver(items, at_cut);
+  deliver(items, whole);
+  run_list(context, "no_cut_pair_first", code, items);
+}
+
+// REPLACEMENT
+void test_replace_longer(Context& context) {
+  Code code(context.seed + 24);
+  uint64_t w = kBase + 704;
+  code.force_uniform(w, 1);
+  unsigned start = long_start();
+  Block shorter = make_block(w, start, start + 5, true);
+  Block longer = make_block(w, start, 15, false);
+  auto counts = std::make_shared<Counts>();
+  auto lines = std::make_shared<Lines>();
+  std::vector<Item> items;
+  build(items, shorter);
+  deliver(items, shorter);
+  items.push_back(snapshot(counts));
+  build(items, longer);
+  items.push_back(expect_counts(counts, 1, 0, 0, "longer block replacing a shorter entry"));
+  items.push_back(probe_item(shorter.key(), Tri::kYes));
+  items.push_back(probe_item(longer.key(), Tri::kYes));
+  items.push_back(line_snapshot(lines));
+  deliver(items, longer);
+  deliver(items, shorter);
+  items.push_back(expect_lines(lines, int(uc::Model::lines_for(16 - start)) + 1, -1, 0,
+                               "replacing entry and its prefix"));
+  // The replaced entry is gone: builds of the shorter block are served
+  items.push_back(snapshot(counts));
+  build(items, shorter);
+  items.push_back(expect_counts(counts, 0, 0, 0, "shorter block after the replacement"));
+  run_list(context, "replace_longer", code, items);
+}
+
+// A replacing build meets a read of the old entry that the packer holds. The
+// old entry's line comes from way 1 and the new one's from way 2, whose
+// bytes changed before, so a write over the pinned row shows in the read.
+void test_replace_read_in_flight(Context& context) {
+  Code code(context.seed + 25);
+  uint64_t w = kBase + 736;
+  code.force_uniform(w, 1);
+  code.force_way(w, 1);
+  Pointer line = code.ic_ptr(w);
+  unsigned start = long_start();
+  Block shorter = make_block(w, start, start + 2, true);
+  Block longer = make_block(w, start, 15, false);
+  auto counts = std::make_shared<Counts>();
+  std::vector<Item> items;
+  items.push_back(evict_item({line.set, 2}));
+  build(items, shorter);
+  deliver(items, shorter);
+  deliver(items, shorter);
+  items.push_back(move_line(w, 2));
+  items.push_back(snapshot(counts));
+  items.push_back(flag_item(Item::kHoldGrant, true));
+  items.push_back(routed(longer, Block::kLegacy));
+  items.push_back(wait_slot_req());
+  items.push_back(flag_item(Item::kHoldPacker, true));
+  items.push_back(routed(shorter, Block::kUoc));
+  items.push_back(marker(Item::kIdle, 3));
+  items.push_back(grant_item());
+  items.push_back(marker(Item::kIdle, 30));
+  items.push_back(flag_item(Item::kHoldPacker, false));
+  items.push_back(flag_item(Item::kHoldGrant, false));
+  items.push_back(marker(Item::kDrain));
+  items.push_back(expect_counts(counts, 1, 0, 0, "replacing build behind a held read"));
+  items.push_back(probe_item(longer.key(), Tri::kYes));
+  deliver(items, longer);
+  deliver(items, shorter);
+  run_list(context, "replace_read_in_flight", code, items);
+}
+
+// The old entry's line is invalidated while the replacing build waits for its
+// slot. The build read the line from another way, so it is still built.
+void test_replace_invalidated(Context& context) {
+  Code code(context.seed + 26);
+  uint64_t w = kBase + 768;
+  code.force_uniform(w, 1);
+  code.force_way(w, 1);
+  Pointer line = code.ic_ptr(w);
+  unsigned start = long_start();
+  Block shorter = make_block(w, start, start + 3, true);
+  Block longer = make_block(w, start, 15, false);
+  auto counts = std::make_shared<Counts>();
+  std::vector<Item> items;
+  items.push_back(evict_item({line.set, 2}));
+  build(items, shorter);
+  deliver(items, shorter);
+  items.push_back(move_line(w, 2));
+  items.push_back(snapshot(counts));
+  items.push_back(flag_item(Item::kHoldGrant, true));
+  items.push_back(routed(longer, Block::kLegacy));
+  items.push_back(wait_slot_req());
+  items.push_back(evict_item({line.set, 1}));
+  items.push_back(probe_item(shorter.key(), Tri::kNo));
+  items.push_back(grant_item());
+  items.push_back(flag_item(Item::kHoldGrant, false));
+  items.push_back(marker(Item::kDrain));
+  items.push_back(expect_counts(counts, 1, 0, 0, "replacing build after its old entry left"));
+  items.push_back(probe_item(shorter.key(), Tri::kYes));
+  deliver(items, shorter);
+  deliver(items, longer);
+
+  // Both entries read from way 1: a notice there drops the replacing build,
+  // and a read of the old entry held in the packer still delivers it
+  items.push_back(evict_item({line.set, 2}));
+  items.push_back(move_line(w, 1));
+  build(items, shorter);
+  items.push_back(snapshot(counts));
+  items.push_back(flag_item(Item::kHoldGrant, true));
+  items.push_back(routed(longer, Block::kLegacy));
+  items.push_back(wait_slot_req());
+  items.push_back(flag_item(Item::kHoldPacker, true));
+  items.push_back(routed(shorter, Block::kUoc));
+  items.push_back(marker(Item::kIdle, 2));
+  items.push_back(evict_item({line.set, 1}));
+  items.push_back(marker(Item::kIdle, 2));
+  items.push_back(grant_item());
+  items.push_back(marker(Item::kIdle, 30));
+  items.push_back(flag_item(Item::kHoldPacker, false));
+  items.push_back(flag_item(Item::kHoldGrant, false));
+  items.push_back(marker(Item::kDrain));
+  items.push_back(expect_counts(counts, 0, 1, 1, "replacing build whose own line was invalidated"));
+  items.push_back(probe_item(longer.key(), Tri::kNo));
+  run_list(context, "replace_invalidated", code, items);
+}
+
+void test_replace_sfence(Context& context) {
+  Code code(context.seed + 27);
+  uint64_t w = kBase + 800;
+  code.force_uniform(w, 1);
+  unsigned start = long_start();
+  Block shorter = make_block(w, start, start + 5, true, false, false, 3);
+  Block longer = make_block(w, start, 15, false, false, false, 3);
+  auto counts = std::make_shared<Counts>();
+  std::vector<Item> items;
+  build(items, shorter);
+  items.push_back(snapshot(counts));
+  items.push_back(flag_item(Item::kHoldGrant, true));
+  items.push_back(routed(longer, Block::kLegacy));
+  items.push_back(wait_slot_req());
+  items.push_back(sfence_item(false, 3));
+  items.push_back(flag_item(Item::kHoldGrant, false));
+  items.push_back(marker(Item::kIdle, 12));
+  items.push_back(marker(Item::kDrain));
+  items.push_back(expect_counts(counts, 0, 1, 1, "replacing build during sfence.vma of its ASID"));
+  items.push_back(probe_item(shorter.key(), Tri::kNo));
+  items.push_back(probe_item(longer.key(), Tri::kNo));
+  items.push_back(flush_item(true));
+  items.push_back(snapshot(counts));
+  build(items, longer);
+  items.push_back(expect_counts(counts, 1, 0, 0, "build after the redirect"));
+  items.push_back(probe_item(shorter.key(), Tri::kYes));
+  deliver(items, shorter);
+  run_list(context, "replace_sfence", code, items);
+}
+
+// After fence.i a taken prediction at the dangling halfword 15 ends inside an
+// instruction and is never built; the block not taken is built with carry-out
+// and the taken block still misses
+void test_taken_inside_fence_i(Context& context) {
+  Code code(context.seed + 28);
+  uint64_t w = kBase + 832, w1 = w + 1;
+  code.force(w, 0, {2, 2, 2, 2, 2, 2, 2, 1, 2});
+  code.force_uniform(w1, 1);
+  Block fall = make_block(w, 0, 15, false);
+  Block stale = make_block(w, 0, 15, true);
+  Block next = make_block(w1, 0, 3, true, true, true);
+  auto counts = std::make_shared<Counts>();
+  std::vector<Item> items;
+  build(items, fall);
+  items.push_back(marker(Item::kFencei));
+  items.push_back(flush_item(true));
+  items.push_back(snapshot(counts));
+  build(items, stale);
+  build(items, stale);
+  items.push_back(expect_counts(counts, 0, 0, 2, "taken block ending on a dangling halfword"));
+  items.push_back(probe_item(stale.key(), Tri::kNo));
+  items.push_back(probe_item(fall.key(), Tri::kNo));
+  items.push_back(snapshot(counts));
+  build(items, fall);
+  items.push_back(expect_counts(counts, 1, 0, 0, "block not taken after fence.i"));
+  items.push_back(probe_item(fall.key(), Tri::kYes));
+  items.push_back(probe_item(stale.key(), Tri::kNo));
+  build(items, next);
+  items.push_back(probe_two(fall.key(), next.key(), Tri::kYes, Tri::kYes));
+  for (int round = 0; round < 3; ++round) {
+    items.push_back(routed(fall, Block::kUoc));
+    items.push_back(routed(next, Block::kUoc));
+    items.push_back(marker(Item::kDrain));
+  }
+  run_list(context, "taken_inside_after_fence_i", code, items);
+}
+
+// LINE BUFFER
+void test_buffer_repeat(Context& context) {
+  Code code(context.seed + 29);
+  uint64_t w = kBase + 864;
+  code.force_uniform(w, 2);
+  Block a = make_block(w, 4, 15, false);  // six micro-ops, one line
+  auto lines = std::make_shared<Lines>();
+  std::vector<Item> items;
+  build(items, a);
+  items.push_back(line_snapshot(lines));
+  for (int round = 0; round < 8; ++round) deliver(items, a);
+  items.push_back(expect_lines(lines, 8, 1, 0, "one line read eight times"));
+
+  // Five lines: the first goes out of the buffer, the last stays
+  std::vector<Block> five;
+  for (unsigned i = 0; i < 5; ++i) {
+    code.force_uniform(w + 9 + i, 2);
+    five.push_back(make_block(w + 9 + i, 4, 15, false));
+    build(items, five.back());
+  }
+  items.push_back(line_snapshot(lines));
+  for (const Block& block : five) deliver(items, block);
+  deliver(items, five[0]);
+  deliver(items, five[4]);
+  items.push_back(expect_lines(lines, 7, 6, 0, "five lines, then the first and the last again"));
+  run_list(context, "buffer_repeat", code, items);
+}
+
+// A build write to a buffered row removes the copy. The new entry's line is
+// read from way 2, whose bytes changed, so a stale copy shows in the data.
+void test_buffer_write(Context& context) {
+  Code code(context.seed + 30);
+  uint64_t w = kBase + 896;
+  code.force_uniform(w, 1);
+  code.force_way(w, 1);
+  Pointer line = code.ic_ptr(w);
+  Block shorter = make_block(w, 0, 2, true);
+  Block longer = make_block(w, 0, 5, true);  // one line, as the shorter entry
+  auto counts = std::make_shared<Counts>();
+  auto lines = std::make_shared<Lines>();
+  std::vector<Item> items;
+  items.push_back(evict_item({line.set, 2}));
+  build(items, shorter);
+  deliver(items, shorter);
+  deliver(items, shorter);
+  items.push_back(move_line(w, 2));
+  items.push_back(snapshot(counts));
+  build(items, longer);
+  items.push_back(expect_counts(counts, 1, 0, 0, "one-line replacement"));
+  items.push_back(line_snapshot(lines));
+  deliver(items, longer);
+  items.push_back(expect_lines(lines, 1, 1, 0, "first read after the build write"));
+  deliver(items, longer);
+  deliver(items, shorter);
+  items.push_back(expect_lines(lines, 3, 1, 0, "reads of the new row"));
+
+  // fence.i empties the buffer; the rebuilt line comes from the bank
+  items.push_back(marker(Item::kFencei));
+  items.push_back(flush_item(true));
+  build(items, longer);
+  items.push_back(line_snapshot(lines));
+  deliver(items, longer);
+  items.push_back(expect_lines(lines, 1, 1, 0, "first read after fence.i"));
+  run_list(context, "buffer_write_and_fence_i", code, items);
+}
+
+// Six one-line entries whose lines all sit in bank 0 are read two per cycle
+// in turn. The buffer holds four, so no read finds its line there and the
+// two reads of each cycle are serialized.
+void test_bank_same_unbuffered(Context& context) {
+  const std::string name = "bank_same_unbuffered";
+  if (!context.only.empty() && name.find(context.only) == std::string::npos) return;
+  if (kSets < 12) {
+    std::printf("%-34s skipped: %u sets give fewer than six sets of one parity\n", name.c_str(), kSets);
+    return;
+  }
+  Code code(context.seed + 31);
+  std::vector<Block> blocks;
+  std::vector<Item> items;
+  for (unsigned i = 0; i < 6; ++i) {
+    uint64_t w = kBase + 928 + 2 * i;
+    code.force_uniform(w, 2);
+    blocks.push_back(make_block(w, 4, 15, true));
+    build(items, blocks.back());
+    items.push_back(probe_item(blocks.back().key(), Tri::kYes));
+    items.push_back(expect_bank(0, unsigned(w & 1), "entry " + std::to_string(i)));
+  }
+  const unsigned kIterations = 100;
+  for (unsigned i = 0; i < kIterations; ++i)
+    for (const Block& block : blocks) items.push_back(routed(block, Block::kUoc));
+  items.push_back(marker(Item::kDrain));
+  run_list(context, name, code, items, nullptr, [=](Bench& bench) {
+    double blocks_per_cycle = rate(bench.stats, 6.0 * kIterations);
+    char text[96];
+    std::snprintf(text, sizeof text, "%.3f blocks per cycle, expected 0.90 to 1.10", blocks_per_cycle);
+    if (blocks_per_cycle < 0.90 || blocks_per_cycle > 1.10)
+      bench.report(std::string("six one-line entries in one bank: ") + text);
+    return std::string(text);
+  });
+}
+
 // RANDOM MIX
 struct RandomConfig {
   const char* name;
@@ -2358,6 +2859,7 @@ struct RandomConfig {
   Settings settings;
   unsigned filter_interval = 0;  // the reuse filter is on when this is not 0
   unsigned toggle = 0;           // UOC_EN flips, per thousand items
+  unsigned prefix = 60;          // blocks cut short at a cut or inside an instruction, per thousand
 };
 
 void random_test(Context& context, const RandomConfig& config, unsigned index) {
@@ -2408,6 +2910,7 @@ void random_test(Context& context, const RandomConfig& config, unsigned index) {
   auto state = std::make_shared<std::tuple<unsigned, unsigned, unsigned, unsigned, int>>(0, 0, 0, config.items, -1);
   // loop, block, repeats left, items left, cycles until the redirect after sfence.vma
   bool stalled = false;  // the FTQ issues nothing after a fault until the redirect
+  uint64_t cut_short = 0;
   auto source = [&, state](Item& item) {
     auto& [loop, position, repeats, left, redirect_in] = *state;
     // The redirect that follows a fence.i, breakpoint write, sfence.vma or
@@ -2505,6 +3008,22 @@ void random_test(Context& context, const RandomConfig& config, unsigned index) {
         stalled = true;
       }
     }
+    // A block cut short is taken, and the loop starts again behind it. One in
+    // four ends on no cut of the whole block.
+    if (random() % 1000 < config.prefix && !block.legacy_only && block.fault == 0) {
+      std::vector<unsigned> ends = random() % 4 == 0
+                                       ? code.inner_ends(block.window, block.start, block.carry)
+                                       : code.ends(block.window, block.start, block.carry);
+      if (!ends.empty()) {
+        unsigned end = ends[random() % ends.size()];
+        if (end < block.end || !block.taken) {
+          block.end = end;
+          block.taken = true;
+          ++cut_short;
+          position = unsigned(current.blocks.size() - 1);
+        }
+      }
+    }
     item = block_item(block);
     if (++position == current.blocks.size()) {
       position = 0;
@@ -2526,16 +3045,28 @@ void random_test(Context& context, const RandomConfig& config, unsigned index) {
   bool good = bench.run(source);
   const Stats& s = bench.stats;
   const uc::ModelStats& m = bench.model().stats;
+  // Evidence that the run drew what it is for
+  if (config.prefix && (s.prefix_hits == 0 || m.replacements == 0 || s.lines_read == s.bank_reads)) {
+    bench.report("drew " + std::to_string(cut_short) + " blocks cut short but saw " +
+                 std::to_string(s.prefix_hits) + " prefix hits, " + std::to_string(m.replacements) +
+                 " replacements and " + std::to_string(s.lines_read - s.bank_reads) +
+                 " lines read from the buffer");
+    good = false;
+  }
   std::printf("%-34s %s (seed %llu, %llu cycles, %llu lookups, %llu hits, %llu reads, %llu legacy, "
               "%llu built, %llu aborted, %llu duplicates, %llu notices, %llu groups, %llu micro-ops, "
-              "%llu multi-block groups, %llu late grants)\n",
+              "%llu multi-block groups, %llu late grants, %llu prefix hits, %llu replacements, "
+              "%llu no-cut blocks, %llu lines read, %llu from the buffer)\n",
               config.name, good ? "pass" : "FAIL", (unsigned long long)seed,
               (unsigned long long)bench.cycle(), (unsigned long long)s.lookups,
               (unsigned long long)s.hits, (unsigned long long)s.reads, (unsigned long long)s.legacy,
               (unsigned long long)s.built, (unsigned long long)s.aborted,
               (unsigned long long)m.duplicates, (unsigned long long)s.notices,
               (unsigned long long)s.groups, (unsigned long long)s.uops,
-              (unsigned long long)s.multi_block_groups, (unsigned long long)s.late_grants);
+              (unsigned long long)s.multi_block_groups, (unsigned long long)s.late_grants,
+              (unsigned long long)s.prefix_hits, (unsigned long long)m.replacements,
+              (unsigned long long)s.no_cut, (unsigned long long)s.lines_read,
+              (unsigned long long)(s.lines_read - s.bank_reads));
   context.result.add(config.name, good);
 }
 
@@ -2602,6 +3133,17 @@ int run_main(int argc, char** argv) {
   test_abort_partial(context);
   test_after_uoc(context);
   test_reset(context);
+  test_prefix_hits(context);
+  test_prefix_carry_out(context);
+  test_no_cut(context);
+  test_replace_longer(context);
+  test_replace_read_in_flight(context);
+  test_replace_invalidated(context);
+  test_replace_sfence(context);
+  test_taken_inside_fence_i(context);
+  test_buffer_repeat(context);
+  test_buffer_write(context);
+  test_bank_same_unbuffered(context);
   random_tests(context);
 
   std::printf("test-uop-cache SETS=%u WAYS=%u seed %llu: %d of %d tests pass\n", kSets, kWays,

@@ -54,8 +54,11 @@ module tb_uop_cache
     input asid_t               sfence_asid_i,
     input logic                bkpt_write_i,
 
-    output logic built_o,
-    output logic aborted_o
+    output logic       built_o,
+    output logic       aborted_o,
+    output logic [1:0] lines_read_o,
+    output logic [1:0] bank_reads_o,
+    output logic [1:0] no_cut_o
 );
 
   // LAYOUT PINS
@@ -151,7 +154,10 @@ module tb_uop_cache
       .sfence_asid_i     (sfence_asid_i),
       .bkpt_write_i      (bkpt_write_i),
       .built_o           (built_o),
-      .aborted_o         (aborted_o)
+      .aborted_o         (aborted_o),
+      .lines_read_o      (lines_read_o),
+      .bank_reads_o      (bank_reads_o),
+      .no_cut_o          (no_cut_o)
   );
 
 endmodule

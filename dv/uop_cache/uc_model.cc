@@ -37,7 +37,43 @@ std::string Key::str() const {
   return text;
 }
 
+// CUTS
+// The last halfword of a micro-op, counted from its window. A straddler ends
+// at halfword 0.
+static int last_halfword(const Uop& uop, uint64_t window) {
+  uint64_t offset = (uop.pc + uop.length - 2 - (window << 5)) & ((uint64_t(1) << 39) - 1);
+  return offset < 32 ? int(offset / 2) : -1;
+}
+
+bool Entry::is_cut(unsigned hw) const {
+  if (hw == key.end) return true;
+  for (const Uop& uop : uops)
+    if (last_halfword(uop, key.window) == int(hw)) return true;
+  return false;
+}
+
+size_t Entry::prefix(unsigned hw) const {
+  size_t count = 0;
+  while (count < uops.size() && last_halfword(uops[count], key.window) <= int(hw)) ++count;
+  return count;
+}
+
 Model::Model(unsigned sets, unsigned ways) : sets_(sets), ways_(ways) {}
+
+bool Model::serves(const Entry& entry, const Key& block) {
+  if (!(entry.key == block) || !entry.is_cut(block.end)) return false;
+  return !(block.taken && block.end == entry.end() && entry.carry_out);
+}
+
+Entry Model::cut_to(const Entry& entry, const Key& block) {
+  Entry cut = entry;
+  if (block.end == entry.end()) return cut;
+  cut.uops.resize(entry.prefix(block.end));
+  cut.lines = lines_for(cut.uops.size());
+  cut.carry_out = false;
+  cut.key.end = block.end;
+  return cut;
+}
 
 // STATE QUERIES
 const Entry* Model::find(const Key& key) const {
@@ -81,12 +117,49 @@ void Model::read_sent(unsigned seq, const Key& key, unsigned lines) {
   reads_[seq] = read;
 }
 
+void Model::place(const Entry& entry) {
+  entries_.erase(entry.key);
+  entries_[entry.key] = entry;
+  changed_at_[entry.key] = now_;
+}
+
+// True when no entry of the key came, went or was planned over lately, so the
+// check at the aligner has one answer whatever cycle the unit makes it in
+bool Model::key_settled(const Key& key) const {
+  auto changed = changed_at_.find(key);
+  if (changed != changed_at_.end() && now_ <= changed->second + 8) return false;
+  if (dying_.count(key)) return false;
+  if (build_ && build_->row.block.key == key && build_->phase != Phase::kCapturing) return false;
+  const Entry* entry = find(key);
+  return !entry || entry->sure;
+}
+
+void Model::check_at_aligner(Row& row) {
+  const Key& key = row.block.key;
+  const Entry* entry = find(key);
+  bool settled = key_settled(key);
+  bool served = entry && serves(*entry, key);
+  bool no_cut = entry && entry->end() > key.end && !entry->is_cut(key.end);
+  bool eligible = row.candidate != Tri::kNo;
+  if (served) ++stats.served_legacy;
+  if (no_cut && settled && eligible && !row.block.ends_inside) ++stats.no_cut_min;
+  if (no_cut || !settled) ++stats.no_cut_max;
+  if (!eligible) return;
+  if ((served || no_cut) && settled) {
+    row.candidate = Tri::kNo;
+    row.checked_out = true;
+  } else if (served || no_cut || !settled) {
+    row.candidate = Tri::kMaybe;
+  }
+}
+
 void Model::read_done(unsigned seq) { reads_.erase(seq); }
 
 void Model::remove(std::map<Key, Entry>::iterator it) {
   for (auto& [seq, read] : reads_)
     if (read.key == it->first) read.removed = true;
   dying_[it->first] = it->second;
+  changed_at_[it->first] = now_;
   entries_.erase(it);
   ++stats.invalidated;
 }
@@ -138,6 +211,7 @@ void Model::reset() {
   filter_last_.clear();
   legacy_count_ = 0;
   reads_.clear();
+  changed_at_.clear();
   uoc_en_changed_ = false;
   notices_.clear();
   last_notices_.clear();
@@ -158,21 +232,25 @@ void Model::set_uoc_en(bool enable) {
 Expect Model::lookup(const Key& key) const {
   Expect expect;
   auto found = entries_.find(key);
-  if (found != entries_.end() && key.taken && found->second.carry_out) return expect;
-  if (found != entries_.end()) {
+  if (found != entries_.end() && serves(found->second, key)) {
     expect.hit = found->second.sure ? Tri::kYes : Tri::kMaybe;
-    expect.entry = found->second;
+    expect.entry = cut_to(found->second, key);
+    expect.entry_lines = found->second.lines;
+    expect.prefix = key.end != found->second.end();
     return expect;
   }
   auto dying = dying_.find(key);
-  if (dying != dying_.end() && !(key.taken && dying->second.carry_out)) {
+  if (dying != dying_.end() && serves(dying->second, key)) {
     expect.hit = Tri::kMaybe;
-    expect.entry = dying->second;
+    expect.entry = cut_to(dying->second, key);
+    expect.entry_lines = dying->second.lines;
     return expect;
   }
-  if (build_ && build_->phase == Phase::kGranted && build_->entry.key == key) {
+  // A granted build becomes valid in a cycle the documents leave open
+  if (build_ && build_->phase == Phase::kGranted && serves(build_->entry, key)) {
     expect.hit = Tri::kMaybe;
-    expect.entry = build_->entry;
+    expect.entry = cut_to(build_->entry, key);
+    expect.entry_lines = build_->entry.lines;
   }
   return expect;
 }
@@ -180,10 +258,11 @@ Expect Model::lookup(const Key& key) const {
 void Model::lookup_result(const Key& key, bool hit) {
   auto found = entries_.find(key);
   if (found == entries_.end() || found->second.sure) return;
-  if (key.taken && found->second.carry_out) return;
+  if (!serves(found->second, key)) return;
   if (hit) {
     found->second.sure = true;
   } else {
+    changed_at_[key] = now_;
     entries_.erase(found);
   }
 }
@@ -236,6 +315,8 @@ void Model::window(const WindowReport& report) {
   }
   row.window_seen = true;
   row.report = report;
+  row.window_cycle = now_;
+  check_at_aligner(row);
 
   // The window left the cache one cycle after its I2, so the notice of the
   // cycle before also applies to it
@@ -271,7 +352,7 @@ void Model::build_uop(const Uop& uop) {
   }
   if (build_ && build_->phase == Phase::kCapturing && build_->seq == uop.seq) {
     build_->uops.push_back(uop);
-    if (uop.exc != kExcNone) drop_build(Tri::kYes, "exception", true);
+    if (uop.exc != kExcNone) drop_build(Tri::kYes, "exception", uop.exc != kExcPartial);
     if (build_->uops.size() > kLineUops * line_limit()) drop_build(Tri::kYes, "too many lines", true);
     return;
   }
@@ -287,8 +368,9 @@ void Model::build_uop(const Uop& uop) {
   build_->row = row;
   build_->uops.push_back(uop);
   if (row.candidate == Tri::kMaybe) drop_build(Tri::kMaybe, "open candidate", false);
+  if (entry_changed_since(row)) drop_build(Tri::kMaybe, "entry changed after the check", false);
   apply_marks();
-  if (uop.exc != kExcNone) drop_build(Tri::kYes, "exception", true);
+  if (uop.exc != kExcNone) drop_build(Tri::kYes, "exception", uop.exc != kExcPartial);
   ++stats.captures;
 }
 
@@ -316,6 +398,7 @@ void Model::build_done(unsigned seq) {
   build_->seq = seq;
   build_->row = row;
   if (row.candidate == Tri::kMaybe) drop_build(Tri::kMaybe, "open candidate", false);
+  if (entry_changed_since(row)) drop_build(Tri::kMaybe, "entry changed after the check", false);
   ++stats.captures;
   finish_build();
 }
@@ -358,6 +441,11 @@ Entry Model::make_entry(const Build& build) const {
   return entry;
 }
 
+bool Model::entry_changed_since(const Row& row) const {
+  auto changed = changed_at_.find(row.block.key);
+  return changed != changed_at_.end() && changed->second + 8 >= row.window_cycle;
+}
+
 // Marks that the buffer can see as soon as the block's carry-in is known
 void Model::apply_marks() {
   Build& build = *build_;
@@ -393,7 +481,7 @@ void Model::finish_build() {
 
   if (!row.window_seen) errors_.push_back("bench: done report before the window report");
   for (const Uop& uop : build.uops)
-    if (uop.exc != kExcNone) drop_build(Tri::kYes, "exception", true);
+    if (uop.exc != kExcNone) drop_build(Tri::kYes, "exception", uop.exc != kExcPartial);
   if (lines_for(build.uops.size()) > line_limit()) drop_build(Tri::kYes, "too many lines", true);
   apply_marks();
   if (stopped_) drop_build(Tri::kYes, "builds stopped by sfence.vma", false);
@@ -475,8 +563,22 @@ void Model::apply_grant() {
   build_->granted_at = now_;
   const Key& key = build_->entry.key;
   auto found = entries_.find(key);
+  const Entry* old = nullptr;
   if (found != entries_.end()) {
-    drop_build(found->second.sure ? Tri::kYes : Tri::kMaybe, "duplicate", true);
+    const Entry& entry = found->second;
+    if (serves(entry, key)) {
+      drop_build(entry.sure ? Tri::kYes : Tri::kMaybe, "duplicate", true);
+    } else if (entry.end() < key.end) {
+      // The old tags leave when the new ones are written, so lookups may miss from now on
+      old = &entry;
+      build_->replaces = true;
+      found->second.sure = false;
+      changed_at_[key] = now_;
+    } else {
+      // The documents do not say what the slot does with a block that a longer
+      // entry made valid after the check at the aligner has no cut for
+      drop_build(Tri::kMaybe, "longer entry without a cut", false);
+    }
   } else if (dying_.count(key)) {
     drop_build(Tri::kMaybe, "duplicate", false);
   }
@@ -486,6 +588,20 @@ void Model::apply_grant() {
     for (const auto& [other, entry] : entries_)
       if (other.window == key.window) window_lines += entry.lines;
     unsigned lines = build_->entry.lines;
+    // The replaced entry's ways are free for the plan unless a read still pins them
+    unsigned old_lines = 0;
+    if (old) {
+      bool read_open = false;
+      for (const auto& [seq, read] : reads_)
+        if (!read.removed && read.key == key) read_open = true;
+      window_lines -= old->lines;
+      old_lines = old->lines;
+      if (read_open) {
+        build_->waits = true;
+        make_unsure(set);
+        drop_build(Tri::kMaybe, "replaced entry pinned by a read", false);
+      }
+    }
     std::set<Key> pinned_keys;
     unsigned pinned = 0;
     for (const auto& [seq, read] : reads_)
@@ -498,7 +614,8 @@ void Model::apply_grant() {
       if (set_of(other.window) == set && !pinned_keys.count(other)) freed += entry.lines;
       if (other.window == key.window) window_lines += entry.lines;
     }
-    if (occupied(set) + pinned + freed + lines > ways_ || window_lines + lines > line_limit()) {
+    if (occupied(set) + pinned + freed + lines > ways_ + old_lines ||
+        window_lines + lines > line_limit()) {
       // Victims are free to choose, and a set whose ways are pinned by reads
       // may leave the build no way at all
       make_unsure(set);
@@ -529,7 +646,8 @@ std::vector<std::string> Model::end(bool slot_req, bool built, bool aborted) {
     } else {
       Entry entry = build_->entry;
       entry.sure = drop_at_start == Tri::kNo;
-      entries_[entry.key] = entry;
+      if (build_->replaces) ++stats.replacements;
+      place(entry);
       ++stats.built;
       build_.reset();
       // A build made valid in this cycle still meets this cycle's invalidations
@@ -596,7 +714,8 @@ std::vector<std::string> Model::end(bool slot_req, bool built, bool aborted) {
                         " never raised slot_req_o");
       build_.reset();
       settle_after_ = now_ + 1;
-    } else if (build.phase == Phase::kGranted && now_ > build.granted_at + build.entry.lines + 6) {
+    } else if (build.phase == Phase::kGranted &&
+               now_ > build.granted_at + build.entry.lines + 6 + (build.waits ? 400 : 0)) {
       errors_.push_back("granted build of " + build.entry.key.str() +
                         " gave neither built_o nor aborted_o");
       build_.reset();

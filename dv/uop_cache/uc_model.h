@@ -69,10 +69,9 @@ struct Key {
   bool taken = false;
   bool carry = false;
 
-  // The taken flag is no part of an entry's identity: a taken block matches
-  // the entry of the same block not taken unless that entry ends on a
-  // dangling halfword (see Model::lookup).
-  auto tie() const { return std::tie(window, asid, xlate, start, end, carry); }
+  // An entry is keyed without its end and taken flag. A block's end and taken
+  // flag decide whether the entry serves it (see Model::serves).
+  auto tie() const { return std::tie(window, asid, xlate, start, carry); }
   bool operator<(const Key& other) const { return tie() < other.tie(); }
   bool operator==(const Key& other) const { return tie() == other.tie(); }
   std::string str() const;
@@ -88,11 +87,18 @@ struct Entry {
   bool prev_valid = false;  // only for a carry-in entry whose straddler began in another line
   Pointer prev;
   bool sure = true;  // false once it may have been evicted or invalidated
+
+  unsigned end() const { return key.end; }
+  bool is_cut(unsigned hw) const;
+  // Micro-ops that a block ending at hw takes
+  size_t prefix(unsigned hw) const;
 };
 
 struct Expect {
   Tri hit = Tri::kNo;
-  std::optional<Entry> entry;  // what a hit must return
+  std::optional<Entry> entry;  // what a hit must return, cut to the block's end
+  unsigned entry_lines = 0;    // lines of the whole entry
+  bool prefix = false;         // the block ends before the entry
 };
 
 // What U1 reports for a block sent to the legacy path
@@ -105,6 +111,7 @@ struct LegacyBlock {
   bool after_uoc = false;        // right behind a block sent to the micro-op cache
   bool carry_ptr_valid = false;  // U1 handed over a halfword from a cached entry
   Pointer carry_ptr;             // the line that halfword was built from
+  bool ends_inside = false;      // taken on the first halfword of a 32-bit instruction
 };
 
 // What the instruction cache reports for the window of a legacy block
@@ -118,7 +125,8 @@ struct WindowReport {
 
 struct ModelStats {
   uint64_t captures = 0, finished = 0, built = 0, aborted = 0, duplicates = 0, grants = 0,
-           invalidated = 0, ambiguous_starts = 0;
+           invalidated = 0, ambiguous_starts = 0, replacements = 0, served_legacy = 0;
+  uint64_t no_cut_min = 0, no_cut_max = 0;  // blocks the unit must and may count in no_cut_o
 };
 
 // Reference model of the micro-op cache: entries, invalidation, the
@@ -160,6 +168,10 @@ class Model {
   void flush(bool redirect);
   void reset();
 
+  // The one rule for lookups, the check at the aligner and the check before
+  // allocation
+  static bool serves(const Entry& entry, const Key& block);
+  static Entry cut_to(const Entry& entry, const Key& block);
   Expect lookup(const Key& key) const;
   // A hit or miss seen on an unsure entry settles it
   void lookup_result(const Key& key, bool hit);
@@ -201,6 +213,8 @@ class Model {
     bool prev_marked = false;  // a notice named the previous-line pointer
     bool stale_marked = false;  // a notice named the window's previous line behind a cached block
     bool started = false;      // first micro-op or done seen
+    bool checked_out = false;  // the check at the aligner keeps it out of the build buffer
+    uint64_t window_cycle = 0;
   };
 
   enum class Phase { kCapturing, kFinished, kGranted };
@@ -220,6 +234,8 @@ class Model {
     uint64_t requested_at = 0;  // last cycle with slot_req_o
     bool requested = false;
     bool flushed = false;
+    bool replaces = false;  // an entry with the key ends earlier
+    bool waits = false;     // for a read that pins the replaced entry's ways
     Entry entry;
   };
 
@@ -244,12 +260,17 @@ class Model {
   Entry make_entry(const Build& build) const;
   void make_unsure(unsigned set);
   void remove(std::map<Key, Entry>::iterator it);
+  void place(const Entry& entry);
+  bool key_settled(const Key& key) const;
+  void check_at_aligner(Row& row);
+  bool entry_changed_since(const Row& row) const;
 
   unsigned sets_, ways_;
   uint64_t now_ = 0;
   std::map<Key, Entry> entries_;
   std::map<Key, Entry> dying_;  // invalidated this cycle, lookups may still see them
   std::map<unsigned, Read> reads_;  // by seq
+  std::map<Key, uint64_t> changed_at_;  // last cycle an entry of the key came, went or was planned over
   std::array<Row, kRows> rows_{};
   std::optional<Build> build_;
   bool stopped_ = false;
