@@ -46,7 +46,14 @@ held to bounds the harness can count:
        most CNT_UOC_LOOKUPS
    * - CNT_UOC_BUILDS
      - at least the distinct keys (window, ASID, translation enable, start,
-       end, carry-in) delivered from the micro-op cache
+       carry-in) delivered from the micro-op cache, since a prefix needs no
+       build of its own
+   * - CNT_UOC_LINES
+     - at least the lines that hold the micro-ops of the blocks delivered
+       from the micro-op cache (six to a line), at most three per
+       CNT_UOC_HITS
+   * - CNT_UOC_BANK_READS
+     - at most CNT_UOC_LINES
    * - CNT_GATED_CYCLES
      - at most CNT_CYCLES
    * - micro-op cache counters, STATUS
@@ -431,6 +438,72 @@ other than ``fuse`` and ``pages`` are in ``uoc.S``.
 Rename is held from the snoop request to its ack in the snoop tests with new
 bytes, so that every micro-op taken after the ack must carry the new bytes.
 
+Directed tests of prefixes, replacement and the line buffer
+-----------------------------------------------------------
+
+These run the program ``prefix.S`` (dv/harness/prefix.cc) with the cache on.
+Each case is a loop in windows of its own, and the walk decides its
+branches by a rule per branch. A test that needs a prediction the program
+cannot give plants it: the harness's predictor ends a chosen correct block
+taken at a chosen halfword, and the block after it takes the wrong path
+until rename redirects. Each test also checks that its case happened (the
+counts it prints), so that a run that never reached the case fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``prefix_loop_exit``
+     - a body ``[0..9]`` taken seven passes in eight and an exit block
+       ``[0..15]`` with a dangling halfword (R17); the exit block must come
+       from the cache, and then the body in at least 80% of its passes
+   * - ``prefix_fence_stale``
+     - eight rounds of fence.i, each followed by a prediction taken at the
+       loop window's dangling halfword 15 (R18); the block not taken must
+       come from the cache again after the stale block, and the straddler
+       from the cache at least 100 times
+   * - ``prefix_pair_first``
+     - every fifth pass planted taken at the end of the first instruction of
+       a cached lui/addi pair; that block misses, the lui comes alone from
+       the legacy path and never from the cache, and CNT_UOC_NO_CUT is not 0
+   * - ``prefix_nop_end``
+     - every fifth pass planted taken at the end of a 32-bit nop that the
+       entry eliminates; the ``NOP`` micro-op never comes from the cache, and
+       CNT_UOC_NO_CUT is not 0
+   * - ``prefix_one_line``
+     - a three-line block ``[0..15]`` and its five-micro-op prefix
+       ``[0..5]``, each half the passes; with no misprediction CNT_UOC_LINES
+       must equal the lines that hold the micro-ops delivered from the cache
+   * - ``replace_in_flight``
+     - phases of 400 passes of ``[0..9]``, then the same with ``[0..15]``
+       every third pass, so the longer block's build replaces the entry
+       while the short block streams from it; in half the phases a snoop
+       with new bytes of the loop's line follows the longer block by 1 to
+       12 cycles
+   * - ``replace_sfence``
+     - the same phases, with sfence.vma of ASID 0 (the loop runs
+       untranslated) 2 to 16 cycles after the longer block is taken, and a
+       rename redirect after each
+   * - ``prefix_bkpt_pair``
+     - BKPT0 armed on the second instruction of a pair inside ``[0..15]``
+       while the prefix ``[0..2]`` keeps hitting; the first instruction
+       comes alone and no armed block comes from the cache
+   * - ``prefix_straddle_end``
+     - a prefix ``[0..6]`` hit, then the whole block with its dangling
+       halfword, then the straddler's block, all from the cache in
+       consecutive blocks at least 50 times
+   * - ``buffer_rewrite``
+     - a two-window loop cached and buffered, then eight rounds that
+       alternate a snoop with new bytes (rename held, so reads queue) and
+       fence.i with new bytes; the loop must come from the cache again after
+       each round
+   * - ``buffer_one_bank``
+     - three one-line entries in windows of one set parity at full rate,
+       printing micro-ops per cycle; CNT_UOC_BANK_READS must stay below a
+       tenth of CNT_UOC_LINES, because the line buffer holds all three
+       lines
+
 Directed tests of the two-block fetch
 -------------------------------------
 
@@ -752,6 +825,12 @@ Known weaknesses
   from the clear by a build write. fence.i also removes every entry, and a
   row is read again only after a build has written it. Only the bank-read
   count after the rebuild shows it.
+- At the top level the harness cannot see the cycle in which a replacing
+  build writes. ``replace_in_flight`` and ``replace_sfence`` show only that
+  the short block streamed from the cache within 30 cycles after the longer
+  block went to the legacy path, and the stream check shows that no wrong
+  micro-op came of it. The unit tests ``replace_read_in_flight`` and
+  ``replace_invalidated`` hold the read and the grant to fix the order.
 - A prefix and the entry that replaces it deliver the same micro-ops when
   both were built from the same bytes, so a read that took the new line
   would pass. The unit tests that need to see this move the line to a way

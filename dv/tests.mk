@@ -171,6 +171,9 @@ DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_bound
 DIRECTED_TESTS += power_miss_bound:power power_long_streak:power power_fill_sleep:power power_watchdog:power power_wdog_redirect:power power_gating_stream:power power_registers:power
 DIRECTED_TESTS += power_uoc_bank_legacy:power power_uoc_bank_wake:power power_uoc_bank_duty:power
 DIRECTED_TESTS += uoc_stale_carry:pairs
+DIRECTED_TESTS += prefix_loop_exit:prefix prefix_fence_stale:prefix prefix_pair_first:prefix \
+	prefix_nop_end:prefix prefix_one_line:prefix replace_in_flight:prefix replace_sfence:prefix \
+	prefix_bkpt_pair:prefix prefix_straddle_end:prefix buffer_rewrite:prefix buffer_one_bank:prefix
 DIRECTED_TESTS += pair_window:pairs pair_line_halves:pairs pair_line_cross:pairs pair_page_cross:pairs \
 	pair_replay_older:pairs pair_replay_younger:pairs pair_double_miss:pairs pair_parity_younger:pairs \
 	pair_snoop:pairs pair_fence_i:pairs pair_redirect:pairs pair_straddle:pairs pair_empty_block:pairs \
@@ -200,6 +203,16 @@ param-runs: $(PARAM_STATUS)
 # is printed as well, so that a mended fault is seen and the run taken off
 # this list.
 KNOWN_FAILING_RUNS :=
+# A block ending at a cached pair's first instruction is built and then served with the lui alone
+KNOWN_FAILING_RUNS += test-prefix_pair_first
+# A block ending at a nop that the entry eliminates is built and then served with the NOP micro-op
+KNOWN_FAILING_RUNS += test-prefix_nop_end
+# The prefix and the whole block need four lines as two entries, so the prefix is rarely cached
+KNOWN_FAILING_RUNS += test-prefix_one_line
+# The prefix never hits the whole block's entry, so no prefix, whole block and straddler run from the cache
+KNOWN_FAILING_RUNS += test-prefix_straddle_end
+# There is no line buffer, so every line of the loop is read from its bank
+KNOWN_FAILING_RUNS += test-buffer_one_bank
 
 # The runs go through a second make, which takes JOBS slots when no job
 # server runs above it. The harness is the first prerequisite, so that under

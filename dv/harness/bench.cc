@@ -231,6 +231,7 @@ void Bench::reset(unsigned count, const std::function<void()>& before_release) {
   snoop_hits_min_ = snoop_hits_max_ = 0;
   uoc_blocks_ = 0;
   uoc_keys_.clear();
+  uoc_lines_needed_ = 0;
   ic_read_cycles_ = ic_read_macros_ = 0;
   ic_read_last_cycle_ = ~uint64_t(0);
   run_open_ = false;

@@ -181,6 +181,9 @@ class Bench {
   std::function<void(const ModelUop&, const Block&, bool correct)> on_uop;
   std::function<int(const char* name, int row, int width)> upset_hook;
   std::function<uint64_t()> wrong_path_target;  // replaces the random target of a misprediction
+  // Plants a taken prediction ending at the returned halfword of a correct
+  // block, or nothing when it returns -1
+  std::function<int(const Block&)> plant_end;
 
   uint64_t now() const { return cycle_; }
   size_t commit() const { return commit_; }
@@ -221,6 +224,7 @@ class Bench {
   unsigned last_path() const { return last_path_; }  // path of the micro-op passed to on_uop
   uint64_t uops_from_cache() const { return uops_taken_[1]; }
   uint64_t uops_from_legacy() const { return uops_taken_[0]; }
+  uint64_t uoc_lines_needed() const { return uoc_lines_needed_; }
   // Final register values, read through the register port at the end of a
   // run with counter checks.
   uint64_t final_register(uint16_t address) const;
@@ -440,7 +444,8 @@ class Bench {
 
   // micro-op cache measurement
   uint64_t uoc_blocks_ = 0;            // blocks whose micro-ops came from the cache
-  std::set<BlockKey> uoc_keys_;        // their keys
+  std::set<BlockKey> uoc_keys_;        // their keys, without the end
+  uint64_t uoc_lines_needed_ = 0;      // lines that hold their micro-ops
   uint64_t ic_read_cycles_ = 0;        // cycles with an instruction cache data macro read
   uint64_t ic_read_macros_ = 0;        // data macro reads
   uint64_t ic_read_last_cycle_ = ~uint64_t(0);

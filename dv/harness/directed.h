@@ -20,4 +20,8 @@ std::set<uint64_t> trace_lines(Bench& bench);
 std::vector<std::string> pair_tests();
 bool run_pair_test(const Options& options, int argc, char** argv, int& status);
 
+// Prefix, replacement and line buffer tests of the micro-op cache (prefix.cc)
+std::vector<std::string> prefix_tests();
+bool run_prefix_test(const Options& options, int argc, char** argv, int& status);
+
 }  // namespace harness

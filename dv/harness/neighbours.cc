@@ -137,9 +137,11 @@ Block Bench::correct_block(size_t& commit, uint64_t& start, bool plant) {
   }
 
   // PLANTED MISPREDICTIONS
-  if (!plant || options.mispredict <= 0 || !random.chance(options.mispredict)) return block;
   int low = int((block.start_pc >> 1) & 15);
   int high = block.taken ? int(block.end_hw) - 1 : 15;
+  int forced = plant && plant_end ? plant_end(block) : -1;
+  if (forced < low || forced > high) forced = -1;
+  if (forced < 0 && (!plant || options.mispredict <= 0 || !random.chance(options.mispredict))) return block;
   std::vector<int> partial_points;
   for (const Span& span : spans)
     if (span.last > span.first && span.first >= low && span.first <= high) partial_points.push_back(span.first);
@@ -157,6 +159,8 @@ Block Bench::correct_block(size_t& commit, uint64_t& start, bool plant) {
   char kind = kinds[random.range(0, kinds.size() - 1)];
   if (mispredict_partial && !partial_points.empty() && random.range(0, 99) < mispredict_partial)
     kind = 'P';
+  if (forced >= 0)
+    kind = std::find(partial_points.begin(), partial_points.end(), forced) != partial_points.end() ? 'P' : 'B';
 
   block.leaves = true;
   if (kind == 'A') {
@@ -167,8 +171,9 @@ Block Bench::correct_block(size_t& commit, uint64_t& start, bool plant) {
     block.kind = "wrong target";
     block.next_pc = wrong_target(block.next_pc, block.next_pc, block.next_pc);
   } else {
-    int h = kind == 'P' ? partial_points[random.range(0, partial_points.size() - 1)]
-                        : int(random.range(uint64_t(low), uint64_t(high)));
+    int h = forced >= 0 ? forced
+            : kind == 'P' ? partial_points[random.range(0, partial_points.size() - 1)]
+                          : int(random.range(uint64_t(low), uint64_t(high)));
     block.kind = kind == 'P' ? "taken inside an instruction" : "early taken";
     size_t cend = block.cend;
     for (const Span& span : spans) {

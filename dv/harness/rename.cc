@@ -37,8 +37,12 @@ void Bench::take_uop(const ModelUop& uop, unsigned path, unsigned slot) {
   if (found->path < 0) {
     found->path = int(path);
     if (path) {
+      // An entry is keyed without its end, so a prefix needs no build of its own
       uoc_blocks_++;
-      uoc_keys_.insert(key_of(*found));
+      BlockKey key = key_of(*found);
+      key.end = 0;
+      uoc_keys_.insert(key);
+      uoc_lines_needed_ += found->uops == 0 ? 1 : (found->uops + 5) / 6;
     }
   } else if (found->path != int(path)) {
     fail("block seq " + std::to_string(found->seq) + " at " + hex(found->start_pc) +
@@ -307,6 +311,8 @@ void Bench::check_final_registers() {
     within("CNT_UOC_HITS", value(reg::kUocHits), 0, 0);
     within("CNT_UOC_BUILDS", value(reg::kUocBuilds), 0, 0);
     within("CNT_UOC_ABORTS", value(reg::kUocAborts), 0, 0);
+    within("CNT_UOC_LINES", value(reg::kUocLines), 0, 0);
+    within("CNT_UOC_NO_CUT", value(reg::kUocNoCut), 0, 0);
     // The idle timer counts only cache hits, so the path gates only with
     // SLEEP_AFTER 0.
     if (sleep_after_ != 0) within("CNT_GATED_CYCLES", value(reg::kGatedCycles), 0, 0);
@@ -329,6 +335,8 @@ void Bench::check_final_registers() {
   at_most("CNT_UOC_HITS", value(reg::kUocHits), "CNT_UOC_LOOKUPS", value(reg::kUocLookups));
   at_most("blocks delivered from the cache", uoc_blocks_, "CNT_UOC_HITS", value(reg::kUocHits));
   at_most("keys delivered from the cache", uoc_keys_.size(), "CNT_UOC_BUILDS", value(reg::kUocBuilds));
+  // A served block reads the lines that hold its micro-ops, and at most three
+  within("CNT_UOC_LINES", value(reg::kUocLines), uoc_lines_needed_, 3 * value(reg::kUocHits));
   at_most("CNT_GATED_CYCLES", value(reg::kGatedCycles), "CNT_CYCLES", value(reg::kCycles));
   if (!errors.empty()) fail("counters: " + errors);
 }
