@@ -13,7 +13,9 @@ to C9 come from breaking down where the micro-ops that the legacy path
 delivers with the micro-op cache on come from, first on the crc32, collatz,
 strings, sort and memcpy kernels and then on all ten (see "Micro-op cache
 figures" below). Rows whose fix is not built say so. Rows C10 and C11
-come from pipelining the micro-op cache tags for the clock.
+come from pipelining the micro-op cache tags for the clock. Rows R17 to
+R21 come from the review of the change that keys micro-op cache entries
+without their end and serves blocks by prefix.
 
 .. list-table::
    :header-rows: 1
@@ -184,6 +186,50 @@ come from pipelining the micro-op cache tags for the clock.
      - ``make test`` case ``pair_rotated_loop`` (the pair monitor fails a
        run in which a block taken into I1 is delivered from the micro-op
        cache)
+   * - R17
+     - A loop body ``[0..9]`` is cached. The loop's exit block ``[0..15]``
+       ends on a dangling halfword, passes the filter and replaces the body's
+       entry with one that carries out. Under the rule that a taken block
+       never hits a carry-out entry, the body then misses on every pass.
+     - target miss
+     - The exclusion applies only when the taken block ends at the entry's
+       end. One predicate (an entry serves a block) decides every lookup,
+       the check at the aligner and the check before allocation.
+     - ``make test`` case ``prefix_loop_exit`` and ``make test-uop-cache``
+       test ``prefix_carry_out``
+   * - R18
+     - After fence.i a stale taken prediction ends at the dangling halfword
+       15 of a window. Its block is built with no carry-out, and the block
+       not taken later hits that entry and loses the straddler.
+     - data corruption
+     - A taken block whose end is not the end of an instruction is never
+       built.
+     - ``make test`` case ``prefix_fence_stale`` and ``make test-uop-cache``
+       tests ``taken_inside_after_fence_i`` and ``no_cut_pair_first``
+   * - R19
+     - Few instructions have equivalent encodings, so a missed eviction
+       notice can pass the rewrite check when the new bytes decode like the
+       old, and the second inclusion pointer (the straddler's line) goes
+       untested.
+     - missed data corruption
+     - A generation monitor bound into the testbench, and a snoop program
+       with a rewritable instruction in every window.
+     - the stale-delivery monitor and the snoop rewrite program
+       (doc/test_plan.rst)
+   * - R20
+     - The targets would rest on stimulus chosen after the results were
+       seen.
+     - measurement
+     - Target runs with a branch predictor's wrong paths, measured on the
+       tree before the change, per loss class, beside the stress runs.
+     - the kernel target runs (``kernel-NAME-uoc`` and ``upc-NAME`` in
+       ``make test``)
+   * - R21
+     - collatz's loop of 1 + 4 micro-ops in two blocks cannot pass 5.0
+       micro-ops per cycle at two blocks per cycle.
+     - target miss
+     - Listed as a known issue. No third lookup per cycle is added.
+     - ``make test`` run ``upc-collatz``
    * - C1
      - Entry A (not taken, dangling halfword in line L) hits and U1 holds its
        halfword and L's pointer. Before the next block B reaches U1, L is
