@@ -196,6 +196,14 @@ within the clock everywhere else.
 
 ## Known issues
 
+- The micro-op cache does not yet follow the specification's prefix rules.
+  It keys entries by their end, builds a block that ends at no cut of a
+  longer entry, builds a longer block as a second entry instead of
+  replacing the shorter one, keeps a served block out only in the write
+  slot, and has no line buffer. The tests of these rules fail and are listed
+  in `KNOWN_FAILING_RUNS` (dv/tests.mk, five `prefix_` and `buffer_` runs)
+  and `UOP_CACHE_KNOWN_FAILING` (dv/uop_cache/uop_cache.mk, 21 unit tests),
+  each with its reason.
 - The micro-op cache misses its share and data-read targets on every kernel
   (table above). We made three attempts: the bank and window budget of the
   first build, the used marks (doc/design_review.rst, C5), and a breakdown of
