@@ -46,7 +46,14 @@ held to bounds the harness can count:
        most CNT_UOC_LOOKUPS
    * - CNT_UOC_BUILDS
      - at least the distinct keys (window, ASID, translation enable, start,
-       end, carry-in) delivered from the micro-op cache
+       carry-in) delivered from the micro-op cache, since a prefix needs no
+       build of its own
+   * - CNT_UOC_LINES
+     - at least the lines that hold the micro-ops of the blocks delivered
+       from the micro-op cache (six to a line), at most three per
+       CNT_UOC_HITS
+   * - CNT_UOC_BANK_READS
+     - at most CNT_UOC_LINES
    * - CNT_GATED_CYCLES
      - at most CNT_CYCLES
    * - micro-op cache counters, STATUS
@@ -276,9 +283,103 @@ Micro-op cache unit testbench
 
 ``make test-uop-cache`` drives ``tk_uop_cache`` alone at four sizes (32x8,
 the shipped size, 8x4, 64x8 and 4x2) against its own model
-(dv/uop_cache). Its 44 tests run at ``SEED``. The random tests are
-checked by the model in every cycle, and a lookup that hits with no valid
-entry in the model is a stale delivery and fails the run.
+(dv/uop_cache). Its 55 tests run at ``SEED`` (54 at 8x4 and 4x2, where
+``bank_same_unbuffered`` is skipped and says so, because fewer than six
+sets share a parity). The random tests are checked by the model in every
+cycle, and a lookup that hits with no valid entry in the model is a stale
+delivery and fails the run.
+
+The model keys an entry without its end and applies one predicate to
+every lookup, to the check at the aligner and to the check in the write
+slot: the key matches, the block's end is a cut of the entry, and the block
+is not taken at the entry's end when the entry carries out. A hit must
+deliver the entry's micro-ops up to the block's end and no others. The
+testbench also checks the unit's line events in every run:
+
+- ``lines_read_o`` summed over a run lies between the lines of the reads
+  whose last micro-op was taken and the lines of every read sent (a
+  redirect may drop a read half done). A read needs the lines that hold
+  the block's micro-ops, one for a block with none.
+- ``bank_reads_o`` is never above ``lines_read_o`` in a cycle.
+- ``no_cut_o`` summed over a run lies between the legacy blocks that
+  certainly meet a longer entry with no cut at their end and those that
+  may. A block whose entry came or went within eight cycles of its check
+  counts only towards the upper bound.
+- The hit's line count may name the lines the block reads or the whole
+  entry. The carry-out flag is checked only for a block that is not
+  taken, because a taken block hands over no halfword.
+
+These tests cover the prefix, replacement and line buffer rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``prefix_hits``
+     - prefixes of the longest entry that fits, ending at a cut after 1 to
+       15 micro-ops, each reading exactly the lines it needs, then fetched
+       on the legacy path and never built; other starts and carry-in miss
+   * - ``prefix_carry_out``
+     - a body ``[0..11]`` cached, then its exit block ``[0..15]`` with a
+       dangling halfword replaces it; the body and the blocks taken at 13
+       and 14 hit the carry-out entry, the block taken at 15 does not, and
+       the straddler's block hits behind the exit block
+   * - ``no_cut_pair_first``
+     - blocks ending on the first instruction of a fused pair of a longer
+       entry miss, are not built and are counted once each in ``no_cut_o``;
+       a block taken on the first halfword of a 32-bit instruction is never
+       built
+   * - ``replace_longer``
+     - a longer block replaces a shorter entry with no abort, and the
+       shorter block then hits the new entry and is not built again
+   * - ``replace_read_in_flight``
+     - a replacing build meets a read of the old entry held in the packer
+       (the old line buffered too); the read delivers the old micro-ops and
+       the build still completes. The old and new lines come from ways with
+       different bytes, so a write over the pinned row shows in the data
+   * - ``replace_invalidated``
+     - the old entry's line is invalidated while the replacing build waits,
+       and the build completes; then a notice on the line both read drops
+       the build while a held read of the old entry still delivers it
+   * - ``replace_sfence``
+     - sfence.vma of the entry's ASID while a replacing build waits: the
+       build aborts, both miss, and the build after the redirect completes
+   * - ``taken_inside_after_fence_i``
+     - after fence.i a block taken at its dangling halfword 15 is never
+       built, the block not taken is built with carry-out, and the taken
+       block still misses
+   * - ``buffer_repeat``
+     - one line read eight times costs one bank read; five lines read in
+       turn and then the first and last again cost six
+   * - ``buffer_write_and_fence_i``
+     - a build write to a buffered row (a one-line replacement from a way
+       with other bytes) removes the copy, so the first read after it is a
+       bank read with the new micro-ops; after fence.i the rebuilt line is
+       read from its bank
+   * - ``bank_same_unbuffered``
+     - six one-line entries in bank 0 read two per cycle in turn, which the
+       four-line buffer cannot hold, so the reads of a cycle are
+       serialized (0.90 to 1.10 blocks per cycle)
+
+The new rules changed five earlier tests. ``lookup_key_fields`` now expects
+a hit for an earlier end at a cut and a miss for a later one.
+``bank_same_serialize`` became ``bank_same_buffered``: two one-line entries
+in one bank stay in the line buffer, so the loop must reach 0.90
+iterations per cycle instead of 0.45 to 0.55, and ``bank_same_unbuffered``
+keeps the serialization check. In ``taken_flag_key`` and
+``duplicate_dropped`` a block that an entry serves is kept out of the build
+buffer at the aligner, so it is never captured and no abort is counted. A
+taken block that ends inside an instruction is never built, and the
+documents no longer fix whether it is captured and aborted first, so
+``abort_partial_marker`` and ``taken_flag_key`` accept 0 or 1 abort for it.
+
+Every random test also cuts 6% of its blocks short, taken at an earlier cut
+or (one in four) at the first instruction of a pair or the first halfword
+of a 32-bit instruction, and starts its loop again behind them. This gives
+prefix hits, replacements when the whole block comes back, blocks with no
+cut and re-reads of buffered lines. A random test fails when it saw no
+prefix hit, no replacement or no line read from the buffer.
 
 Where the model leaves a choice to the unit it widens its expectation
 rather than guess. We use this in two places:
@@ -286,6 +387,13 @@ rather than guess. We use this in two places:
 - The tags plan a build's ways before its slot, so the ways that an
   invalidation frees in the slot cycle count as taken, and the build may
   evict an entry then.
+- The check at the aligner may be made in any cycle from the window report
+  to the capture, so a block whose entry came, went or was planned over in
+  that time may be captured or not. A replacing build makes the old entry
+  uncertain from its slot on, because a lookup misses from the cycle the
+  old tags leave.
+- When a read pins the ways of the entry that a build replaces, the build
+  may wait for the read. The model gives it up to 400 cycles.
 - A carry-in build inherits the mark of the block before it. A block
   behind a cached block is also marked by the line its handed-over
   halfword came from, so the build after it may be dropped by a notice on
@@ -364,6 +472,72 @@ other than ``fuse`` and ``pages`` are in ``uoc.S``.
 
 Rename is held from the snoop request to its ack in the snoop tests with new
 bytes, so that every micro-op taken after the ack must carry the new bytes.
+
+Directed tests of prefixes, replacement and the line buffer
+-----------------------------------------------------------
+
+These run the program ``prefix.S`` (dv/harness/prefix.cc) with the cache on.
+Each case is a loop in windows of its own, and the walk decides its
+branches by a rule per branch. A test that needs a prediction the program
+cannot give plants it: the harness's predictor ends a chosen correct block
+taken at a chosen halfword, and the block after it takes the wrong path
+until rename redirects. Each test also checks that its case happened (the
+counts it prints), so that a run that never reached the case fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``prefix_loop_exit``
+     - a body ``[0..9]`` taken seven passes in eight and an exit block
+       ``[0..15]`` with a dangling halfword (R17); the exit block must come
+       from the cache, and then the body in at least 80% of its passes
+   * - ``prefix_fence_stale``
+     - eight rounds of fence.i, each followed by a prediction taken at the
+       loop window's dangling halfword 15 (R18); the block not taken must
+       come from the cache again after the stale block, and the straddler
+       from the cache at least 100 times
+   * - ``prefix_pair_first``
+     - every fifth pass planted taken at the end of the first instruction of
+       a cached lui/addi pair; that block misses, the lui comes alone from
+       the legacy path and never from the cache, and CNT_UOC_NO_CUT is not 0
+   * - ``prefix_nop_end``
+     - every fifth pass planted taken at the end of a 32-bit nop that the
+       entry eliminates; the ``NOP`` micro-op never comes from the cache, and
+       CNT_UOC_NO_CUT is not 0
+   * - ``prefix_one_line``
+     - a three-line block ``[0..15]`` and its five-micro-op prefix
+       ``[0..5]``, each half the passes; with no misprediction CNT_UOC_LINES
+       must equal the lines that hold the micro-ops delivered from the cache
+   * - ``replace_in_flight``
+     - phases of 400 passes of ``[0..9]``, then the same with ``[0..15]``
+       every third pass, so the longer block's build replaces the entry
+       while the short block streams from it; in half the phases a snoop
+       with new bytes of the loop's line follows the longer block by 1 to
+       12 cycles
+   * - ``replace_sfence``
+     - the same phases, with sfence.vma of ASID 0 (the loop runs
+       untranslated) 2 to 16 cycles after the longer block is taken, and a
+       rename redirect after each
+   * - ``prefix_bkpt_pair``
+     - BKPT0 armed on the second instruction of a pair inside ``[0..15]``
+       while the prefix ``[0..2]`` keeps hitting; the first instruction
+       comes alone and no armed block comes from the cache
+   * - ``prefix_straddle_end``
+     - a prefix ``[0..6]`` hit, then the whole block with its dangling
+       halfword, then the straddler's block, all from the cache in
+       consecutive blocks at least 50 times
+   * - ``buffer_rewrite``
+     - a two-window loop cached and buffered, then eight rounds that
+       alternate a snoop with new bytes (rename held, so reads queue) and
+       fence.i with new bytes; the loop must come from the cache again after
+       each round
+   * - ``buffer_one_bank``
+     - three one-line entries in windows of one set parity at full rate,
+       printing micro-ops per cycle; CNT_UOC_BANK_READS must stay below a
+       tenth of CNT_UOC_LINES, because the line buffer holds all three
+       lines
 
 Directed tests of the two-block fetch
 -------------------------------------
@@ -681,6 +855,21 @@ Cases not covered yet
 
 Known weaknesses
 ----------------
+
+- The unit testbench cannot tell the line buffer's clear by fence.i apart
+  from the clear by a build write. fence.i also removes every entry, and a
+  row is read again only after a build has written it. Only the bank-read
+  count after the rebuild shows it.
+- At the top level the harness cannot see the cycle in which a replacing
+  build writes. ``replace_in_flight`` and ``replace_sfence`` show only that
+  the short block streamed from the cache within 30 cycles after the longer
+  block went to the legacy path, and the stream check shows that no wrong
+  micro-op came of it. The unit tests ``replace_read_in_flight`` and
+  ``replace_invalidated`` hold the read and the grant to fix the order.
+- A prefix and the entry that replaces it deliver the same micro-ops when
+  both were built from the same bytes, so a read that took the new line
+  would pass. The unit tests that need to see this move the line to a way
+  whose bytes changed before the replacing build.
 
 - The harness cannot see which blocks read a line before a snoop's
   invalidation. It lets off every block that uses a snooped line once L2

@@ -234,6 +234,7 @@ void Bench::reset(unsigned count, const std::function<void()>& before_release) {
   for (Fetched& fetched : fetched_) fetched = Fetched();
   entry_tags_.clear();
   builds_seen_ = 0;
+  uoc_lines_needed_ = 0;
   ic_read_cycles_ = ic_read_macros_ = 0;
   ic_read_last_cycle_ = ~uint64_t(0);
   run_open_ = false;
