@@ -66,6 +66,10 @@ export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
+# A run of a coverage build writes its counts to the file named here, and
+# every other run writes none.
+coverage_file = $(if $(COVERAGE),+verilator+coverage+file+$(1))
+
 # FRAGMENTS
 -include sw/sw.mk
 -include dv/model/model.mk
@@ -108,7 +112,7 @@ endif
 
 # Targets that fragments define stay off this list, so that a fragment
 # without them fails rather than passing empty.
-.PHONY: lint lint-slang test elab sim4 mutants mutants-ci mutants-equiv
+.PHONY: lint lint-slang test elab sim4 mutants mutants-equiv
 .PHONY: coverage formal synth pnr clean
 
 # LINT
@@ -137,11 +141,8 @@ sim4:
 mutants:
 	dv/mutants/run.sh
 
-mutants-ci:
-	dv/mutants/run.sh --ci
-
 mutants-equiv:
-	dv/mutants/equiv.sh --record $$(awk -F'\t' '$$2 != "" { print $$1 }' dv/mutants/equivalent.tsv)
+	dv/mutants/prove.sh --record $$(cut -f1 dv/mutants/equivalent.tsv)
 
 # SYNTHESIS LINT
 elab:
@@ -156,8 +157,36 @@ synth:
 	$(SYNTH) 2>&1 | tee $(SYN_DIR)/synth.log
 	python3 syn/timing_summary.py $(SYN_DIR)
 
+# COVERAGE
+# Line, branch and cover point coverage of rtl/ over the runs of make test,
+# from one build of the top-level harness and one of each unit testbench at
+# its shipped size. The parameter builds and the other micro-op cache sizes
+# are left out. Every run writes its own file, and the files are merged
+# before the report. The runs get a longer time limit, because the counters
+# slow them down.
+COVERAGE_BUILD = $(BUILD)/coverage
+COVERAGE_VERILATOR = $(VERILATOR) --coverage-line --coverage-user
+COVERAGE_TIMEOUT ?= 400
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
+COVERAGE_LINES := 90
+COVERAGE_BRANCHES := 90
+
+coverage:
+	@mkdir -p $(COVERAGE_BUILD)
+	@rm -rf $(COVERAGE_BUILD)/aligner/coverage.dat.* $(COVERAGE_BUILD)/uop_cache/*/coverage.dat.* $(COVERAGE_BUILD)/merged.dat
+	@status=0; $(MAKE) --no-print-directory -k -O $(PARALLEL) test-top test-aligner test-uop-cache \
+		BUILD=$(COVERAGE_BUILD) VERILATOR='$(COVERAGE_VERILATOR)' COVERAGE=1 UOP_CACHE_SIZES=32x8 \
+		PARAM_BUILDS= HARNESS_TIMEOUT=$(COVERAGE_TIMEOUT) > $(COVERAGE_BUILD).log 2>&1 || status=$$?; \
+	grep -E '^(FAILED|FAIL|KNOWN ISSUE|known issues|[0-9]+ passed|test-aligner|test-uop-cache)' $(COVERAGE_BUILD).log || true; \
+	[ $$status = 0 ] || echo "coverage: a run failed or did not build, so its counts are missing ($(COVERAGE_BUILD).log)"; \
+	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/harness/runs/*.dat \
+		$(COVERAGE_BUILD)/aligner/coverage.dat.* $(COVERAGE_BUILD)/uop_cache/*/coverage.dat.*; \
+	python3 dv/coverage/report.py --lines $(COVERAGE_LINES) --branches $(COVERAGE_BRANCHES) \
+		--exclusions $(COVERAGE_EXCLUSIONS) --missed $(COVERAGE_BUILD)/missed.txt $(COVERAGE_BUILD)/merged.dat \
+		&& [ $$status = 0 ]
+
 # NOT BUILT YET
-coverage formal pnr:
+formal pnr:
 	@echo "$@: not built yet" >&2
 	@exit 1
 

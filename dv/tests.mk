@@ -45,7 +45,8 @@ $(HARNESS_CASES)/%.elf: dv/tests/cases/%.S dv/tests/cases/cases.ld dv/tests/case
 define harness_run
 $(HARNESS_RUNS)/$(1).status: $(or $(4),$(HARNESS)) $(3)
 	@mkdir -p $$(@D)
-	@status=0; timeout $(HARNESS_TIMEOUT) $(or $(4),$(HARNESS)) $(2) > $(HARNESS_RUNS)/$(1).log 2>&1 || status=$$$$?; \
+	@status=0; timeout $(HARNESS_TIMEOUT) $(or $(4),$(HARNESS)) $(2) $(call coverage_file,$(HARNESS_RUNS)/$(1).dat) \
+		> $(HARNESS_RUNS)/$(1).log 2>&1 || status=$$$$?; \
 		echo $$$$status > $$@; \
 		if [ $$$$status != 0 ] && ! grep -q '^FAIL' $(HARNESS_RUNS)/$(1).log; then \
 			if [ $$$$status = 124 ]; then why="timed out after $(HARNESS_TIMEOUT) s"; else why="exit $$$$status"; fi; \

@@ -11,7 +11,7 @@ ALIGNER_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial uniqu
 .PHONY: test-aligner
 
 test-aligner: $(ALIGNER_BUILD)/Vtb_aligner
-	$(ALIGNER_BUILD)/Vtb_aligner --seed $(SEED)
+	$(ALIGNER_BUILD)/Vtb_aligner --seed $(SEED) $(call coverage_file,$(ALIGNER_BUILD)/coverage.dat)
 
 $(ALIGNER_BUILD)/Vtb_aligner: $(ALIGNER_PACKAGES) $(ALIGNER_TOP) $(ALIGNER_CXX) dv/model/tk_model.h dv/common/testbench.h \
 		$(wildcard rtl/tk_aligner*.sv rtl/*.svh)

@@ -252,7 +252,10 @@ class Bench {
     depth_ = top_->buffer_depth_o;
     credits_ = depth_;
   }
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    tk::write_coverage(context_);
+  }
 
   std::array<std::pair<bool, uint64_t>, Model::kBreakpoints> breakpoints{};
   Settings settings;

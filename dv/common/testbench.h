@@ -7,7 +7,25 @@
 #include <utility>
 #include <vector>
 
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
 namespace tk {
+
+// Writes the coverage of one model's context to a file of its own, named
+// after the one given by +verilator+coverage+file+, so that every bench of a
+// testbench run is kept. Nothing is written unless the model was built with
+// coverage.
+inline void write_coverage(VerilatedContext& context) {
+#if VM_COVERAGE
+  static int written = 0;
+  context.coveragep()->write(Verilated::defaultContextp()->coverageFilename() + "." + std::to_string(written++));
+#else
+  (void)context;
+#endif
+}
 
 // Stimulus source that hands out the items of a list in order and returns
 // false once they are all gone.

@@ -9,6 +9,9 @@
 #include <tuple>
 
 #include "Vtk_frontend__Dpi.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace harness {
 
@@ -75,6 +78,9 @@ Bench::Bench(const Options& options_in, int argc, char** argv)
 Bench::~Bench() {
   top_->final();
   if (shadow_) shadow_->final();
+#if VM_COVERAGE
+  context_->coveragep()->write();
+#endif
   instance = nullptr;
 }
 

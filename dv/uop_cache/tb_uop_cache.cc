@@ -450,7 +450,10 @@ class Bench {
     top_.reset(new Vtb_uop_cache(&context_));
     trace_ = std::getenv("UC_TRACE") != nullptr;
   }
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    tk::write_coverage(context_);
+  }
 
   Settings settings;
   Stats stats;

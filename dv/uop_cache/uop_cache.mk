@@ -60,7 +60,7 @@ test-uop-cache:
 .PRECIOUS: $(UOP_CACHE_BUILD)/%/Vtb_uop_cache
 
 $(UOP_CACHE_BUILD)/%/run.status: $(UOP_CACHE_BUILD)/%/Vtb_uop_cache
-	@code=0; timeout $(UOP_CACHE_TIMEOUT) $< --seed $(SEED) > $(@D)/run.log 2>&1 || code=$$?; echo $$code > $@
+	@code=0; timeout $(UOP_CACHE_TIMEOUT) $< --seed $(SEED) $(call coverage_file,$(@D)/coverage.dat) > $(@D)/run.log 2>&1 || code=$$?; echo $$code > $@
 
 # A pinned test that the binary does not know runs no test and fails.
 $(UOP_CACHE_BUILD)/%/pinned.status: $(UOP_CACHE_BUILD)/%/Vtb_uop_cache
@@ -68,7 +68,8 @@ $(UOP_CACHE_BUILD)/%/pinned.status: $(UOP_CACHE_BUILD)/%/Vtb_uop_cache
 	for run in $(patsubst $*/%,%,$(filter $*/%,$(UOP_CACHE_PINNED))); do \
 		seed=$${run%%/*}; test=$${run#*/}; \
 		echo "pinned $* seed $$seed $$test" >> $(@D)/pinned.log; \
-		timeout $(UOP_CACHE_TIMEOUT) $< --seed $$seed --only $$test >> $(@D)/pinned.log 2>&1 || code=$$?; \
+		timeout $(UOP_CACHE_TIMEOUT) $< --seed $$seed --only $$test $(call coverage_file,$(@D)/coverage.dat) \
+			>> $(@D)/pinned.log 2>&1 || code=$$?; \
 	done; echo $$code > $@
 
 $(UOP_CACHE_BUILD)/%/Vtb_uop_cache: $(UOP_CACHE_TOP) $(UOP_CACHE_CXX) dv/uop_cache/uc_model.h dv/common/testbench.h dv/uop_cache/uop_cache.mk \
