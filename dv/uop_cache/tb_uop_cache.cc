@@ -2116,6 +2116,29 @@ void test_invalidate_next_cycle(Context& context) {
   run_list(context, "invalidate_next_cycle", code, items);
 }
 
+// A notice for a build's line at every delay from 0 to 63 cycles after its
+// block is sent, across the build's capture, data write and commit. Each
+// block has a line of its own, and its stream must stay right however its
+// build ended.
+void test_notice_sweep(Context& context) {
+  Code code(context.seed + 31);
+  uint64_t w = kBase + 576;
+  std::vector<Item> items;
+  for (unsigned delay = 0; delay < 64; ++delay) {
+    uint64_t window = w + 2 * delay;
+    code.force_uniform(window, 2);
+    Block block = make_block(window, 0, 15, false, false, false, 1);
+    items.push_back(routed(block, Block::kLegacy));
+    if (delay) items.push_back(marker(Item::kIdle, delay));
+    items.push_back(evict_item(code.ic_ptr(window)));
+    items.push_back(marker(Item::kDrain));
+    items.push_back(probe_item(block.key(), Tri::kMaybe));
+    items.push_back(routed(block, Block::kAuto));
+    items.push_back(marker(Item::kDrain));
+  }
+  run_list(context, "notice_sweep", code, items);
+}
+
 // LINE LIMITS
 void test_lines(Context& context) {
   Code code(context.seed + 14);
@@ -2599,6 +2622,7 @@ int run_main(int argc, char** argv) {
   test_sfence(context);
   test_fencei(context);
   test_invalidate_next_cycle(context);
+  test_notice_sweep(context);
   test_lines(context);
   test_filter(context);
   test_taken_key(context);
