@@ -171,6 +171,7 @@ DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_bound
 
 DIRECTED_TESTS += power_miss_bound:power power_long_streak:power power_fill_sleep:power power_watchdog:power power_wdog_redirect:power power_gating_stream:power power_registers:power
 DIRECTED_TESTS += power_uoc_bank_legacy:power power_uoc_bank_wake:power power_uoc_bank_duty:power
+DIRECTED_TESTS += counter_wrap:power
 DIRECTED_TESTS += uoc_stale_carry:pairs
 DIRECTED_TESTS += pair_window:pairs pair_line_halves:pairs pair_line_cross:pairs pair_page_cross:pairs \
 	pair_replay_older:pairs pair_replay_younger:pairs pair_double_miss:pairs pair_parity_younger:pairs \

@@ -2095,6 +2095,7 @@ const Test kTests[] = {
     {"uoc_evict_parity", uoc_evict_parity},
     {"power_miss_bound", power_miss_bound},
     {"power_long_streak", power_long_streak},
+    {"counter_wrap", counter_wrap},
     {"power_fill_sleep", power_fill_sleep},
     {"power_watchdog", power_watchdog},
     {"power_wdog_redirect", power_wdog_redirect},

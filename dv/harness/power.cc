@@ -439,6 +439,91 @@ void power_long_streak(Bench& bench) {
   if (saturated_wakes < 4) bench.fail("only " + std::to_string(saturated_wakes) + " wakes with the idle timer saturated");
 }
 
+// COUNTER WRAP
+// The 64-bit counters are read-only and restart at zero only on reset, so
+// none can be preset near its wrap, and CNT_CYCLES wraps only after 2^64
+// cycles. The test reads CNT_CYCLES past two carries out of its low 16 bits
+// and checks that it keeps the cycle count. It also holds SLEEP_AFTER at 255
+// through hit runs of thousands of cycles, so that an idle timer that
+// wrapped at 256 instead of saturating would ungate the path inside a run.
+void counter_wrap(Bench& bench) {
+  need_uoc(bench);
+  const uint64_t kLastRead = uint64_t(1) << 17;
+  const uint64_t kReadEvery = 4096;
+  const uint64_t kLongGated = 2 * (kStreakMax + 1);
+  const std::vector<unsigned> runs = {4000, 2500, 6000};
+  Symbols symbols = symbols_of(bench);
+  bench.use_trace(hot_trace(bench, symbols, runs, runs_length(runs, 30)));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0.3;
+  arm_exit(bench, symbols);
+
+  struct State {
+    bool reading = false;
+    uint64_t reads = 0;
+    uint64_t last = 0;
+    uint64_t offset = 0;   // cycle of a response minus the count it returned
+    uint64_t quiet = 0;    // cycles since the last legacy send or flush
+    uint64_t gated = 0;    // gated cycles of the current run
+    uint64_t longest = 0;  // most gated cycles in one run
+    uint64_t long_runs = 0;
+    bool ended = false;
+    std::string error;
+  };
+  auto state = std::make_shared<State>();
+  Monitor monitor(bench);
+  set_power(bench, monitor, kStreakMax, 1);
+
+  // A wake may drop the gating in the cycle after a send, so gating has to
+  // hold only from the second quiet cycle on.
+  bench.on_sample = [&monitor, state] {
+    State& s = *state;
+    monitor.sample();
+    if (monitor.send || monitor.flush) {
+      if (s.gated >= kLongGated) s.long_runs++;
+      s.quiet = 0;
+      s.gated = 0;
+      return;
+    }
+    s.quiet++;
+    if (monitor.gated) {
+      s.gated++;
+      s.longest = std::max(s.longest, s.gated);
+    } else if (s.gated && s.quiet > 1 && s.error.empty()) {
+      s.error = "the path ungated after " + std::to_string(s.gated) + " gated cycles with no legacy send or flush";
+    }
+  };
+  bench.on_cycle = [&bench, state, kLastRead, kReadEvery] {
+    State& s = *state;
+    if (s.reading || s.ended || bench.finished() || bench.now() < (s.reads + 1) * kReadEvery) return;
+    s.reading = true;
+    bench.read_register(reg::kCycles, [&bench, state, kLastRead](uint64_t value, bool error) {
+      State& s = *state;
+      s.reading = false;
+      uint64_t offset = bench.now() - value;
+      if (error && s.error.empty()) s.error = "a read of CNT_CYCLES gave an error";
+      if (s.reads && (value <= s.last || offset != s.offset) && s.error.empty())
+        s.error = "CNT_CYCLES read " + std::to_string(value) + " at cycle " + std::to_string(bench.now()) +
+                  " after " + std::to_string(s.last) + ", " + std::to_string(s.offset) + " cycles behind before";
+      s.offset = offset;
+      s.last = value;
+      s.reads++;
+      if (value > kLastRead && !s.ended) {
+        s.ended = true;
+        bench.end_trace(0);
+      }
+    });
+  };
+  bench.execute("counter_wrap");
+  std::printf("counter_wrap: %" PRIu64 " reads of CNT_CYCLES up to %" PRIu64 ", longest gated run %" PRIu64
+              " cycles, %" PRIu64 " runs gated for %" PRIu64 " cycles or more\n",
+              state->reads, state->last, state->longest, state->long_runs, kLongGated);
+  if (!state->error.empty()) bench.fail(state->error);
+  if (state->last <= kLastRead) bench.fail("CNT_CYCLES was not read past " + std::to_string(kLastRead));
+  if (state->long_runs < 2)
+    bench.fail("fewer than two runs stayed gated for " + std::to_string(kLongGated) + " cycles");
+}
+
 // R7: a fill that is still open when the idle timer reaches SLEEP_AFTER.
 // The exit's line is snooped out, and a planted misprediction sends a
 // wrong-path block into it. Rename redirects before the fill returns, so the

@@ -14,5 +14,6 @@ void power_registers(Bench& bench);
 void power_uoc_bank_legacy(Bench& bench);
 void power_uoc_bank_wake(Bench& bench);
 void power_uoc_bank_duty(Bench& bench);
+void counter_wrap(Bench& bench);
 
 }  // namespace harness
