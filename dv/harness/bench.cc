@@ -55,6 +55,15 @@ Bench::Bench(const Options& options_in, int argc, char** argv)
     context_->randSeed(int(options.seed & 0x7fffffff));
   }
   context_->commandArgs(argc, argv);
+#if VM_COVERAGE
+  // A second bench of one run is given no arguments, so it writes its
+  // counts beside the first bench's.
+  static std::string coverage_file;
+  if (argc)
+    coverage_file = context_->coverageFilename();
+  else
+    context_->coverageFilename(coverage_file + ".second.dat");
+#endif
   top_ = std::make_unique<Vtk_frontend>(context_.get(), "TOP");
   instance = this;
 
