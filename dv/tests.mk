@@ -45,7 +45,8 @@ $(HARNESS_CASES)/%.elf: dv/tests/cases/%.S dv/tests/cases/cases.ld dv/tests/case
 define harness_run
 $(HARNESS_RUNS)/$(1).status: $(or $(4),$(HARNESS)) $(3)
 	@mkdir -p $$(@D)
-	@status=0; timeout $(HARNESS_TIMEOUT) $(or $(4),$(HARNESS)) $(2) > $(HARNESS_RUNS)/$(1).log 2>&1 || status=$$$$?; \
+	@status=0; timeout $(HARNESS_TIMEOUT) $(or $(4),$(HARNESS)) $(2) $(call coverage_file,$(HARNESS_RUNS)/$(1).dat) \
+		> $(HARNESS_RUNS)/$(1).log 2>&1 || status=$$$$?; \
 		echo $$$$status > $$@; \
 		if [ $$$$status != 0 ] && ! grep -q '^FAIL' $(HARNESS_RUNS)/$(1).log; then \
 			if [ $$$$status = 124 ]; then why="timed out after $(HARNESS_TIMEOUT) s"; else why="exit $$$$status"; fi; \
@@ -181,6 +182,7 @@ DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_bound
 
 DIRECTED_TESTS += power_miss_bound:power power_long_streak:power power_fill_sleep:power power_watchdog:power power_wdog_redirect:power power_gating_stream:power power_registers:power
 DIRECTED_TESTS += power_uoc_bank_legacy:power power_uoc_bank_wake:power power_uoc_bank_duty:power
+DIRECTED_TESTS += counter_wrap:power
 DIRECTED_TESTS += uoc_stale_carry:pairs uoc_snoop_rewrite:rewrite uoc_evict_fused:rewrite
 DIRECTED_TESTS += prefix_loop_exit:prefix prefix_fence_stale:prefix prefix_pair_first:prefix \
 	prefix_nop_end:prefix prefix_one_line:prefix replace_in_flight:prefix replace_sfence:prefix \

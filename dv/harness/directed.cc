@@ -2340,6 +2340,7 @@ const Test kTests[] = {
     {"uoc_evict_fused", uoc_evict_fused},
     {"power_miss_bound", power_miss_bound},
     {"power_long_streak", power_long_streak},
+    {"counter_wrap", counter_wrap},
     {"power_fill_sleep", power_fill_sleep},
     {"power_watchdog", power_watchdog},
     {"power_wdog_redirect", power_wdog_redirect},
