@@ -73,6 +73,7 @@ endif
 -include dv/aligner/aligner.mk
 -include dv/uop_cache/uop_cache.mk
 -include dv/murphi/model.mk
+-include dv/formal/formal.mk
 include syn/synth.mk
 include tools/tools.mk
 
@@ -104,6 +105,11 @@ endif
 ifeq ($(wildcard dv/murphi/model.mk),)
 model:
 	$(call missing_fragment,dv/murphi/model.mk)
+endif
+
+ifeq ($(wildcard dv/formal/formal.mk),)
+formal:
+	$(call missing_fragment,dv/formal/formal.mk)
 endif
 
 # Targets that fragments define stay off this list, so that a fragment
@@ -157,7 +163,7 @@ synth:
 	python3 syn/timing_summary.py $(SYN_DIR)
 
 # NOT BUILT YET
-coverage formal pnr:
+coverage pnr:
 	@echo "$@: not built yet" >&2
 	@exit 1
 

@@ -1,0 +1,48 @@
+# PROOFS
+# Each proof is one task of a SymbiYosys file in dv/formal, named FILE-TASK.
+# The proofs run in parallel on FORMAL_JOBS cores, each under a time limit,
+# and the target fails unless every one of them passes. A result line gives
+# the engine, whether the proof is unbounded or bounded and to which depth,
+# and the wall time.
+FORMAL_BUILD := $(abspath $(BUILD))/formal
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 600
+FORMAL_PROOFS := queue-safe queue-fair
+FORMAL_SOURCES := $(wildcard dv/formal/fv_*.sv dv/formal/*.sby) $(RTL_SOURCES) rtl/tk_assert.svh
+
+sby_setting = $(shell awk '$$1 == "$(2)" { print $$2; exit }' dv/formal/$(1).sby)
+sby_engine = $(shell awk '/^\[engines\]/ { getline; print; exit }' dv/formal/$(1).sby)
+
+$(FORMAL_BUILD)/%.result: $(FORMAL_SOURCES)
+	@mkdir -p $(@D)
+	@proof=$*; file=$${proof%%-*}; task=$${proof#*-}; \
+	mode='$(call sby_setting,$(firstword $(subst -, ,$*)),mode)'; \
+	depth='$(call sby_setting,$(firstword $(subst -, ,$*)),depth)'; \
+	engine='$(call sby_engine,$(firstword $(subst -, ,$*)))'; \
+	start=$$(date +%s); \
+	( cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$$proof $$file.sby $$task ) \
+		> $(FORMAL_BUILD)/$$proof.log 2>&1 || true; \
+	seconds=$$(( $$(date +%s) - start )); \
+	status=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$$proof/status 2>/dev/null || echo ERROR); \
+	if [ $$seconds -ge $(FORMAL_TIMEOUT) ]; then status=TIMEOUT; fi; \
+	case "$$mode" in \
+		bmc) kind="bounded, depth $$depth" ;; \
+		prove) if [ "$${engine%% *}" = abc ]; then kind="unbounded (PDR)"; \
+			else kind="unbounded (k-induction, depth $$depth)"; fi ;; \
+		*) kind="mode $$mode" ;; \
+	esac; \
+	echo "$$status $$proof: $$kind, $$engine, $$seconds s" > $@; \
+	cat $@
+
+formal:
+	@rm -f $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/%.result)
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/%.result) || true
+	@passed=0; failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+		result=$(FORMAL_BUILD)/$$proof.result; \
+		if [ -f $$result ] && [ "$$(cut -d' ' -f1 $$result)" = PASS ]; then passed=$$((passed + 1)); \
+		else failed=$$((failed + 1)); \
+			echo "FAILED: $$proof: $$(cat $$result 2>/dev/null || echo no result) ($(FORMAL_BUILD)/$$proof.log)"; fi; \
+	done; \
+	echo "$$passed proofs passed, $$failed failed"; \
+	[ $$failed = 0 ]
