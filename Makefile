@@ -77,6 +77,7 @@ coverage_file = $(if $(COVERAGE),+verilator+coverage+file+$(1))
 -include dv/aligner/aligner.mk
 -include dv/uop_cache/uop_cache.mk
 -include dv/murphi/model.mk
+-include dv/formal/formal.mk
 include syn/synth.mk
 include tools/tools.mk
 
@@ -108,6 +109,11 @@ endif
 ifeq ($(wildcard dv/murphi/model.mk),)
 model:
 	$(call missing_fragment,dv/murphi/model.mk)
+endif
+
+ifeq ($(wildcard dv/formal/formal.mk),)
+formal:
+	$(call missing_fragment,dv/formal/formal.mk)
 endif
 
 # Targets that fragments define stay off this list, so that a fragment
@@ -186,7 +192,7 @@ coverage:
 		&& [ $$status = 0 ]
 
 # NOT BUILT YET
-formal pnr:
+pnr:
 	@echo "$@: not built yet" >&2
 	@exit 1
 
