@@ -30,10 +30,17 @@ set_thread_count [setting SYN_THREADS]
 set_reset_inputs [setting SYN_RESET]
 set_design_rules -same_polarity
 set_layout_estimate -figures [list derate [setting SYN_PATH_MARGIN]]
-read_rtl -top $top -include [setting SYN_INCLUDE] {*}[setting SYN_RTL]
+set parameters {}
+if {[info exists ::env(SYN_PARAMETERS)]} {
+  foreach parameter $::env(SYN_PARAMETERS) {
+    lappend parameters -parameter $parameter
+  }
+}
+read_rtl -top $top -include [setting SYN_INCLUDE] {*}$parameters {*}[setting SYN_RTL]
 read_sdc [setting SYN_SDC]
 
-synthesize -effort [setting SYN_EFFORT]
+# The stages folder gives eqcheck the register pairs of every step.
+synthesize -effort [setting SYN_EFFORT] -stages $out_dir/stages
 
 # REPORTS
 report_results > $out_dir/results.rpt
