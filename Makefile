@@ -73,7 +73,9 @@ endif
 -include dv/aligner/aligner.mk
 -include dv/uop_cache/uop_cache.mk
 -include dv/murphi/model.mk
+-include dv/gate/gate.mk
 include syn/synth.mk
+include pnr/pnr.mk
 include tools/tools.mk
 
 define missing_fragment
@@ -156,8 +158,30 @@ synth:
 	$(SYNTH) 2>&1 | tee $(SYN_DIR)/synth.log
 	python3 syn/timing_summary.py $(SYN_DIR)
 
+# LAYOUT
+# The units are laid out one after another. Each is synthesized alone, taken
+# through the layout flow and proved equal to its RTL, and its reports are
+# read. A unit that fails does not stop the next.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set, so the flow cannot be found" >&2; exit 1; }
+	@failed=; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	python3 pnr/layout_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS)); \
+	test -z "$$failed" || { echo "pnr: failed:$$failed" >&2; exit 1; }
+
+pnr-%:
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_DIR)/$*
+	date +%s > $(PNR_DIR)/$*/start
+	$(call synth_command,$*,$(PNR_DIR)/$*/synth,$(PNR_PARAMETERS_$*)) > $(PNR_DIR)/$*/synth.log 2>&1
+	$(call pnr_flow,$*,$(PNR_DIR)/$*,$(PNR_DIR)/$*/synth/$*.v) > $(PNR_DIR)/$*/flow.log 2>&1
+	$(call pnr_equiv,$*,$(PNR_DIR)/$*,$(PNR_PARAMETERS_$*)) > $(PNR_DIR)/$*/equiv.log 2>&1
+	date +%s > $(PNR_DIR)/$*/end
+	python3 pnr/layout_report.py $(PNR_DIR)/$*
+
 # NOT BUILT YET
-coverage formal pnr:
+coverage formal:
 	@echo "$@: not built yet" >&2
 	@exit 1
 
