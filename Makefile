@@ -73,10 +73,10 @@ endif
 -include dv/aligner/aligner.mk
 -include dv/uop_cache/uop_cache.mk
 -include dv/murphi/model.mk
--include dv/gate/gate.mk
 include syn/synth.mk
 include pnr/pnr.mk
 include tools/tools.mk
+-include dv/gate/gate.mk
 
 define missing_fragment
 	@echo "$@: $(1) is missing, so this check cannot run" >&2
@@ -174,6 +174,7 @@ pnr-%:
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$*
 	date +%s > $(PNR_DIR)/$*/start
+	echo '$(PNR_PARAMETERS_$*)' > $(PNR_DIR)/$*/size
 	$(call synth_command,$*,$(PNR_DIR)/$*/synth,$(PNR_PARAMETERS_$*)) > $(PNR_DIR)/$*/synth.log 2>&1
 	$(call pnr_flow,$*,$(PNR_DIR)/$*,$(PNR_DIR)/$*/synth/$*.v) > $(PNR_DIR)/$*/flow.log 2>&1
 	$(call pnr_equiv,$*,$(PNR_DIR)/$*,$(PNR_PARAMETERS_$*)) > $(PNR_DIR)/$*/equiv.log 2>&1

@@ -83,6 +83,8 @@ def read_unit(folder):
     reports = folder / "reports" / PLATFORM / unit / "base"
     results = folder / "results" / PLATFORM / unit / "base"
 
+    floorplan_path = logs / "2_1_floorplan.json"
+    floorplan = read_metrics(floorplan_path)
     finish_path = logs / "6_report.json"
     finish = read_metrics(finish_path)
     route_path = logs / "5_2_route.json"
@@ -102,6 +104,9 @@ def read_unit(folder):
     end = int(read_text(folder / "end"))
     return {
         "unit": unit,
+        "size": read_text(folder / "size") or "shipped",  # the unit's parameters, if any
+        "synthesized": metric(floorplan, floorplan_path,
+                              "floorplan__design__instance__count__stdcell", int),
         "cells": metric(finish, finish_path, "finish__design__instance__count__stdcell", int),
         "area": metric(finish, finish_path, "finish__design__instance__area"),
         "die": metric(finish, finish_path, "finish__design__die__area"),
@@ -127,12 +132,12 @@ def main():
             print(f"layout_report: {folder.name}: {error}", file=sys.stderr)
             failed = True
 
-    print("| unit | cells | area um2 | die um2 | macros | setup WC | hold WC | setup BC | hold BC "
-          "| DRC | unrouted | equivalence | minutes |")
-    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|")
+    print("| unit | size | cells synthesized | cells routed | area um2 | die um2 | macros "
+          "| setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | minutes |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|")
     for row in rows:
         slack = row["slack"]
-        print(f"| {row['unit']} | {row['cells']:,} | {row['area']:,.0f} | {row['die']:,.0f} "
+        print(f"| {row['unit']} | {row['size']} | {row['synthesized']:,} | {row['cells']:,} | {row['area']:,.0f} | {row['die']:,.0f} "
               f"| {row['macros']} | {slack['WC', 'setup']:.1f} | {slack['WC', 'hold']:.1f} "
               f"| {slack['BC', 'setup']:.1f} | {slack['BC', 'hold']:.1f} | {row['drc']} "
               f"| {row['unrouted']} | {row['equivalence']} | {row['minutes']:.0f} |")
