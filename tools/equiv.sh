@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# usage: equiv.sh UNIT UNIT_DIR "PARAMETERS" "CELL_LIBS" "MACROS" RTL_FILES..
+# usage: equiv.sh UNIT UNIT_DIR "PARAMETERS" "CELL_LIBS" "MACRO_MODELS" RTL_FILES..
 set -euo pipefail
 
 unit=$1
 unit_dir=$(realpath "$2")
 parameters=$3
 cell_libs=$4
-macros=$5
+macro_models=$(realpath $5)
 shift 5
 sources=$(realpath "$@")
 include_dir=$(realpath rtl)
@@ -21,11 +21,13 @@ cp -r "$unit_dir/synth/stages" "$work/in/stages"
 cd "$work"
 
 # REFERENCE
+# The macro models only declare the macros' pins, as every macro is a box.
+macros=$(for model in $macro_models; do basename "$model" .sv; done | grep -v '_model$')
 gatesyn ref --top "$unit" \
   $(for parameter in $parameters; do echo "-G $parameter"; done) \
   $(for lib in $cell_libs; do echo "--lib $lib"; done) \
   $(for macro in $macros; do echo "--blackbox $macro"; done) \
-  -I "$include_dir" --findings in/findings.txt -o in/ref.v $sources
+  -I "$include_dir" --findings in/findings.txt -o in/ref.v $sources $macro_models
 
 # An x in the reference may take any value only where the findings name one.
 golden_x=free

@@ -53,4 +53,4 @@ pnr_flow = $(MAKE) --no-print-directory -C $(2) -f $(FLOW_HOME)/Makefile \
 # gatesyn writes the unit's RTL as a reference and eqcheck proves the routed
 # netlist against it, with the unit's synthesis stages as hints. The
 # arguments are the unit, its work folder and its parameters.
-pnr_equiv = tools/equiv.sh $(1) $(2) '$(3)' '$(SYN_CELL_LIBS)' '$(filter-out %_model,$(MACROS))' $(RTL_SOURCES)
+pnr_equiv = tools/equiv.sh $(1) $(2) '$(3)' '$(SYN_CELL_LIBS)' '$(MACRO_MODELS)' $(RTL_SOURCES)
