@@ -216,8 +216,5 @@ pnr-%:
 	date +%s > $(PNR_DIR)/$*/end
 	python3 pnr/layout_report.py $(PNR_DIR)/$*
 
-	@echo "$@: not built yet" >&2
-	@exit 1
-
 clean:
 	rm -rf $(BUILD)
