@@ -173,6 +173,12 @@ BlockKey key_of(const Block& block) {
   return key;
 }
 
+BlockKey entry_key_of(const Block& block) {
+  BlockKey key = key_of(block);
+  key.end = 0;
+  return key;
+}
+
 uint64_t Bench::final_register(uint16_t address) const {
   auto found = final_registers_.find(address);
   return found == final_registers_.end() ? 0 : found->second;

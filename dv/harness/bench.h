@@ -124,6 +124,8 @@ struct BlockKey {
   bool operator<(const BlockKey& other) const;
 };
 BlockKey key_of(const Block& block);
+// The key of the entry that serves a block, which leaves the end out
+BlockKey entry_key_of(const Block& block);
 
 enum class LineState { kAbsent, kPresent, kMaybe };
 

@@ -634,7 +634,7 @@ void Bench::watch_generations() {
            hex(line) + ", its translation gives " + hex(block->line));
     Fetched fetched;
     fetched.uid = block->uid;
-    fetched.key = key_of(*block);
+    fetched.key = entry_key_of(*block);
     fetched.tags.push_back({block->line, bytes_generation(block->line)});
 
     // The straddler's first halfword, from the block before or from the
@@ -642,7 +642,7 @@ void Bench::watch_generations() {
     const Block* before = block->carry ? live_block((seq + 63) % 64) : nullptr;
     if (before && before->line != block->line) {
       const Fetched& previous = fetched_[before->seq];
-      auto entry = entry_tags_.find(key_of(*before));
+      auto entry = entry_tags_.find(entry_key_of(*before));
       if (previous.uid == before->uid && !previous.tags.empty())
         fetched.tags.push_back(previous.tags.front());
       else if (entry != entry_tags_.end() && !entry->second.empty())
@@ -667,7 +667,7 @@ void Bench::check_generation(const ModelUop& uop, const Block& block, unsigned p
   if (uop.exc == kExcPageFault || uop.exc == kExcAccessFault) return;
   const std::vector<LineTag>* tags = nullptr;
   if (path) {
-    auto entry = entry_tags_.find(key_of(block));
+    auto entry = entry_tags_.find(entry_key_of(block));
     if (entry == entry_tags_.end())
       fail("micro-op " + uop.str() + " from the micro-op cache for block seq " + std::to_string(block.seq) +
            " at " + hex(block.start_pc) + ", whose key no entry seen since reset was built for");

@@ -42,9 +42,7 @@ void Bench::take_uop(const ModelUop& uop, unsigned path, unsigned slot) {
       uoc_blocks_++;
       // An entry is keyed without its end and serves blocks that end at its
       // cuts, so the blocks of one key need one build between them.
-      BlockKey entry = key_of(*found);
-      entry.end = 0;
-      uoc_keys_.insert(entry);
+      uoc_keys_.insert(entry_key_of(*found));
       uoc_lines_needed_ += found->uops == 0 ? 1 : (found->uops + 5) / 6;
     }
   } else if (found->path != int(path)) {
