@@ -18,8 +18,8 @@ The harness fails a run on any of these:
 - a micro-op whose PC and count do not map onto the next commits (a lost,
   duplicated or misordered instruction);
 - a wrong-path micro-op that no planted misprediction explains;
-- a micro-op delivered after a snoop's ack from a block that read the
-  snooped line before the snoop (see `Known weaknesses`_);
+- a micro-op delivered after a snoop's ack from bytes of the snooped line
+  older than that snoop (see `Stale delivery`_);
 - any valid or ready output high during reset, or a ready low in the first
   cycle after reset;
 - a handshake or counter that disagrees with the harness's own count;
@@ -46,7 +46,8 @@ held to bounds the harness can count:
        most CNT_UOC_LOOKUPS
    * - CNT_UOC_BUILDS
      - at least the distinct keys (window, ASID, translation enable, start,
-       end, carry-in) delivered from the micro-op cache
+       end, carry-in) delivered from the micro-op cache, and within one of
+       the entries seen becoming valid on ``mon_build_o``
    * - CNT_GATED_CYCLES
      - at most CNT_CYCLES
    * - micro-op cache counters, STATUS
@@ -56,8 +57,102 @@ RTL assertions stay on in every run. Among them, ``inclusion_a`` in
 ``tk_frontend`` checks in every cycle that each valid micro-op cache way
 points at a valid instruction cache way, and for a straddler from another
 line at that line's way too. That no micro-op built from old bytes is
-delivered after a snoop's ack is checked end to end by the snoop tests
-below, against the bytes the program holds after the snoop.
+delivered after a snoop's ack is checked in every run by the generation
+monitor, and end to end by the snoop tests below against the bytes the
+program holds after the snoop.
+
+Stale delivery
+--------------
+
+The harness gives every PA line a generation, which L2 advances each time
+it takes a snoop of the line. A fill carries the generation of the line when
+L2 took its request, and the line's bytes in the instruction cache take that
+generation from the fill's first beat. The top level shows, on
+simulation-only outputs, every window the instruction cache hands to the
+aligner and every micro-op cache entry that becomes valid:
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - meaning
+   * - ``mon_window_valid_o``, ``mon_window_seq_o``, ``mon_window_line_o``
+     - per window slot: a window is handed over, its block's ``seq`` and
+       its PA line
+   * - ``mon_build_o``, ``mon_build_seq_o``
+     - an entry becomes valid, and the ``seq`` of the block it was built
+       from
+   * - ``mon_evict_o``, ``mon_evict_set_o``
+     - an eviction notice and its set (read by ``uoc_evict_fused`` only)
+
+Each window is tagged with its line and the generation of the bytes it
+read. A carry-in block also takes the tag of the line its straddler's first
+halfword came from, which is the window of the block before or, behind a
+cache hit, the tag of the entry that hit. An entry takes the tags of its
+block's window when it becomes valid. Every micro-op that rename takes is
+then checked against the tags of its window (legacy path) or of the entry
+of its block's key (micro-op cache), and fails the run when a tag of a line
+that its instruction spans is older than the last acked snoop of that line.
+A window that names another line than the block's translation fails too.
+
+The monitor does not depend on the bytes changing, so the random snoops of
+the kernel and mix runs are checked as well as the rewriting tests. It
+replaces the older check of the blocks that the FTQ held when a snoop was
+taken, which still runs but lets off every block of a line that L2 is asked
+for again after the snoop.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+These are deliberate test bugs. Each was applied with ``sed`` to a copy of
+``rtl/`` under ``build/harness/planted/NAME``, never to ``rtl/`` itself, and
+run on a harness built from that copy with the RTL assertions left out, so
+that only the harness's checks can fail the run::
+
+  cp -r rtl build/harness/planted/NAME/
+  sed -i 'EDIT' build/harness/planted/NAME/rtl/tk_frontend.sv
+  make BUILD=build/harness/planted/NAME \
+    RTL_LIST=build/harness/planted/NAME/rtl/tk_frontend.f \
+    HARNESS_MODEL_FLAGS="--cc --exe --top-module tk_frontend -fno-dfg \
+      --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+      +define+TK_NO_ASSERT -o tk_harness" \
+    build/harness/planted/NAME/tk_harness
+
+The runs are ``kernel-sort-snoop-uoc`` and ``kernel-fusion-snoop-uoc`` with
+their flags from dv/tests.mk at seed 11, and ``--test uoc_snoop_rewrite
+--elf build/harness/harness/cases/rewrite.elf --seed 11``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - edit
+     - run and the check that failed it
+   * - ``evict``: the micro-op cache ignores every eviction notice
+     - ``s/^      \.evict_valid_i     (evict_valid),$/      .evict_valid_i     (1'b0),/``
+       (the micro-op cache instance only)
+     - ``kernel-sort-snoop-uoc``: the generation monitor, at cycle 1032
+       (a micro-op at 0x100ca built from generation 0 of line 0x403 after
+       the ack of its snoop). ``kernel-fusion-snoop-uoc``: the generation
+       monitor, at cycle 242. ``uoc_snoop_rewrite``: the li form check, at
+       cycle 356 (``addi`` at 0x10200 after L2 rewrote it into ``xori``)
+   * - ``prev``: the micro-op cache loses the second inclusion pointer of a
+       straddler from another line
+     - ``s/^      \.window_i          (window),$/      .window_i          (window_no_prev),/``
+       and, before ``tk_uop_cache #(``, ``window_no_prev`` declared as
+       ``window`` with ``prev_valid`` cleared in every slot
+     - ``kernel-fusion-snoop-uoc``: the generation monitor, at cycle 705
+       (the straddler at 0x1203e built from generation 0 of line 0x480).
+       ``uoc_snoop_rewrite``: the li form check, at cycle 468 (the
+       straddler at 0x1023e shows ``addi`` after L2 rewrote it into
+       ``xori``). ``kernel-sort-snoop-uoc`` passed, since none of its
+       snoops met a cached straddler from another line
+
+With the assertions in, ``inclusion_a`` fails ``evict`` first (at cycle 455
+of ``kernel-sort-snoop-uoc``). On a copy of ``prev`` built with the
+assertions in, no assertion fired and the same harness checks failed
+``kernel-fusion-snoop-uoc`` and ``uoc_snoop_rewrite``, because
+``inclusion_a`` checks the second pointer only where the entry has one.
 
 Runs
 ----
@@ -104,7 +199,8 @@ Runs
    * - ``test-NAME-seedN``
      - a directed test at a seed at which it failed in a campaign of seeds 1
        to 40, kept as a regression run after the fault was mended
-       (``test-uoc_straddle_snoop-seed8``)
+       (``test-uoc_straddle_snoop-seed8``), and ``uoc_evict_fused`` at seeds
+       1, 2 and 3 besides ``SEED``, because its timing comes from the seed
 
 Target measurement
 ------------------
@@ -361,6 +457,25 @@ other than ``fuse`` and ``pages`` are in ``uoc.S``.
        bytes while it is absent, its refill, an upset in the first tag read
        after the refill, and a second snoop with new bytes 0 to 6 cycles
        after that read
+   * - ``uoc_snoop_rewrite``
+     - a loop of four lines (``rewrite.S``) with a li form
+       (``addi``/``xori``/``ori rd, x0, imm``) in every window and one
+       straddling each line end, so that its operation lies in the line
+       before its block. Forty snoops, each of a line whose li forms came
+       from the cache within 100 cycles, rewrite every li form whose first
+       halfword the line holds into the next of the three forms. They give
+       rd the same value, so the commit order holds, and the micro-op shows
+       another operation. Every micro-op taken at a li form must show the
+       form L2 holds, checked before the model's comparison, and rewritten
+       straddlers must come from the cache
+   * - ``uoc_evict_fused``
+     - a loop whose fused ``lui``/``addi`` pair is cached, then four lines of
+       its instruction cache set. A snoop with new bytes of the pair's line
+       (even rounds) or of the last conflict line (odd rounds) is sent 0 to
+       8 cycles after the L2 request of the last conflict line, whose fill
+       evicts the pair's line. The refill's first tag read (even rounds) or
+       data read (odd rounds) of the set fails parity. Eight rounds, and an
+       eviction notice of the set must come while a snoop is open
 
 Rename is held from the snoop request to its ack in the snoop tests with new
 bytes, so that every micro-op taken after the ack must carry the new bytes.
@@ -664,7 +779,7 @@ micro-op cache and the path controller:
    * - sfence.vma swept around the commit
      - ``uoc_sfence_build``, at one offset per round
    * - the straddler's second pointer
-     - ``uoc_straddle_snoop``
+     - ``uoc_straddle_snoop``, ``uoc_snoop_rewrite``
    * - a parity invalidation while the block is at D2
      - ``uoc_evict_parity`` and the ``-snoop-uoc`` kernels, by random timing
        only
@@ -682,19 +797,19 @@ Cases not covered yet
 Known weaknesses
 ----------------
 
-- The harness cannot see which blocks read a line before a snoop's
-  invalidation. It lets off every block that uses a snooped line once L2
-  takes a new request for that line after the snoop, so a block that read
-  the old bytes and is not resynced goes unseen when a younger block missed
-  on the same line.
-- Only blocks that the FTQ holds when a snoop is taken are treated as
-  possibly holding old bytes. A block taken during the snoop's tag read is
-  not, so an error there would go unseen.
-- Random snoops do not change the line's bytes, so a stale micro-op built
-  from the same bytes would still match the model. The ``fence_i`` test
-  rewrites the loop's lines, the ``smc-patch`` run rewrites code and the
-  snoop tests of the micro-op cache rewrite the snooped line, which covers
-  stale bytes on those paths only.
+- The generation monitor takes an entry's tags from the last entry seen
+  becoming valid with the same key. If a stale entry stayed valid beside a
+  newer one with the same key, which the duplicate check forbids, a hit on
+  the stale one would be checked against the newer tags and go unseen.
+- The monitor tags an entry with its block's window. A build that took
+  micro-ops from bytes other than its block's window would be tagged
+  wrongly, and only the rewriting tests (``uoc_snoop_rewrite``,
+  ``uoc_straddle_snoop``, ``uoc_snoop_cached``, ``uoc_evict_parity``,
+  ``uoc_evict_fused``, ``smc-patch``) compare such micro-ops with new
+  bytes.
+- Random snoops do not change the line's bytes, so the model comparison
+  cannot see a stale micro-op in the kernel and mix runs, and only the
+  generation monitor checks them there.
 - The instruction cache data reads are seen by the names that the
   specification gives its arrays (``g_way[N]`` and ``u_data``). A macro of
   another unit with the same names would be counted with them.
