@@ -113,7 +113,7 @@ class IndirectTargets {
 
 // A fetch block cut from the code as a predictor would, with direct jumps
 // and backward branches taken, forward branches not taken and indirect jumps
-// sent to the target that indirect returns (not taken when it has none). The
+// sent where the guess says (not taken when it gives no target). The
 // block starts at start and its first instruction is at first, which lies
 // one halfword below start for a straddler carried in. Both are left at the
 // next block.
