@@ -322,17 +322,15 @@ come from pipelining the micro-op cache tags for the clock.
        (0x100a8), whose windows need five and four lines and keep three
        (C5).
      - target miss (5.5)
-     - Not built. Proposed: keep the last two lines read from each bank in
-       registers tagged by row and cleared by a build write to that row, so
-       a loop rereads its lines without a bank access. It breaks the
-       statement that reads meeting in one bank are serialized, which
-       ``make test-uop-cache`` test ``bank_same_serialize`` checks, so the
-       specification would change first. A window budget of four ways
-       (more than the three the requirements allow) lets the
-       table-building loop stream at 6.0, and six ways the
-       ``crc32_bitwise`` loop as well, which lifts the figure to 5.51 or
-       5.70 while the table loop stays at 5.1.
-     - none yet
+     - The specification now lets two lines of one bank be read in one
+       cycle when one of them is buffered, and the data banks keep the last
+       four lines read in a line buffer tagged by set and way, which a
+       build write to the row clears. The loop's three lines are then read
+       from the buffer two per cycle, and ``upc-crc32`` rose from 5.12 to
+       5.99 (``make test-top``, seed 11).
+     - ``make test-top`` run ``upc-crc32``. The ``make test-uop-cache``
+       test ``bank_same_serialize`` still expects the old serialization
+       and fails until its model follows the new rule
    * - C9
      - collatz's hot loop is two blocks of one and four micro-ops. The
        predictor port and U1 take two blocks per cycle, so the loop streams

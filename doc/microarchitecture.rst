@@ -517,8 +517,9 @@ streams at two lines per cycle, whichever banks its lines sit in.
 - U2 compares the set and way of both candidate lines with the four entries.
   A line that hits is taken from the buffer and its bank enable stays low,
   so two lines of one bank are read in one cycle when one of them is
-  buffered. Two bank reads that meet in one bank are still serialized, and
-  a build write still takes its bank, but not a buffered read of that bank.
+  buffered. Two bank reads that meet in one bank are still serialized. A
+  build write still takes its bank ahead of a bank read, and a buffered
+  line of that bank is read beside the write.
 - Every bank read replaces one entry, in turn, with the older line of a
   cycle taken first. Its tag and valid bit are written at the end of U2 and
   its line at the end of U3, from the bank output that U3 also passes to
