@@ -371,10 +371,11 @@ void Bench::print_measurements() {
   double per_kilo = trace.size() ? 1000.0 * double(reads) / double(trace.size()) : 0;
   std::printf("COUNTERS %s: uops_uoc %" PRIu64 " uops_legacy %" PRIu64 " insts %" PRIu64 " ic_data_reads %" PRIu64
               " lookups %" PRIu64 " hits %" PRIu64 " builds %" PRIu64 " aborts %" PRIu64 " gated %" PRIu64
-              " wdog %" PRIu64 "\n",
+              " wdog %" PRIu64 " uoc_lines %" PRIu64 " uoc_bank_reads %" PRIu64 " no_cut %" PRIu64 "\n",
               name.c_str(), from_cache, from_legacy, insts, reads, final_register(reg::kUocLookups),
               final_register(reg::kUocHits), final_register(reg::kUocBuilds), final_register(reg::kUocAborts),
-              final_register(reg::kGatedCycles), final_register(reg::kWdogTrips));
+              final_register(reg::kGatedCycles), final_register(reg::kWdogTrips), final_register(reg::kUocLines),
+              final_register(reg::kUocBankReads), final_register(reg::kUocNoCut));
   std::printf("ICREADS %s uoc %s %.2f per 1000 instructions\n", name.c_str(), options.uoc ? "on" : "off",
               per_kilo);
   if (!options.uoc) return;
