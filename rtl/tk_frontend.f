@@ -16,6 +16,8 @@ tk_icache_lookup.sv
 tk_icache_redo.sv
 tk_icache_window.sv
 tk_icache_fence.sv
+tk_icache_issue.sv
+tk_icache_outcome.sv
 tk_icache.sv
 tk_aligner_ring.sv
 tk_aligner_fetch_buffer.sv
