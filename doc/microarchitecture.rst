@@ -278,6 +278,10 @@ flags for the bypass. Each head is then an AND-OR over the stored entries
 and the arriving windows. The pops are known only at the end of P, so the
 next picks and flags are found beforehand for every pop count (0, 1 or 2)
 from the pointer, the count and the pushes, and the pops select one set.
+Every arriving window is written into the ring and counted, and a window
+that P takes through the bypass in its arrival cycle leaves again by the
+pops. The write enables therefore depend on the pushes and the write
+pointer only, never on the pops, which come late in the cycle.
 
 A window's credit returns in the cycle after P retires it into the stage
 register, one bit per window. Two credits can come back in one cycle even

@@ -59,8 +59,6 @@ module tk_aligner_fetch_buffer #(
   entry_bits_t [  WIDTH-1:0] head_bits;
   take_t                     push_count;
   take_t                     pop_count;
-  take_t                     pop_stored;
-  take_t                     pop_arrived;
 
   assign push_count = push_i[1] ? take_t'(2) : take_t'(push_i[0]);
   assign pop_count  = pop_i[1] ? take_t'(2) : take_t'(pop_i[0]);
@@ -94,39 +92,15 @@ module tk_aligner_fetch_buffer #(
     assign head_o[w] = entry_t'(head_bits[w]);
   end
 
-  // Windows that arrive and leave in the same cycle are never stored.
-  always_comb begin
-    if (empty_q) begin
-      pop_stored = '0;
-    end else if (single_q) begin
-      pop_stored = take_t'(pop_i[0]);
-    end else begin
-      pop_stored = pop_count;
-    end
-    pop_arrived = pop_count - pop_stored;
-  end
-
   // STORE
-  logic   [WIDTH-1:0] store;
-  entry_t [WIDTH-1:0] store_entry;
-  take_t              store_count;
-
-  always_comb begin
-    store_count = push_count - pop_arrived;
-    store = '0;
-    store_entry = push_entry_i;
-    if (pop_arrived == take_t'(1)) begin
-      store_entry[0] = push_entry_i[1];
-    end
-    for (int unsigned i = 0; i < WIDTH; i++) begin
-      store[i] = !flush_i && store_count > take_t'(i);
-    end
-  end
-
+  // Every arriving window is written behind the stored ones and counted, and
+  // a window that P takes through the bypass in the same cycle is counted
+  // out again by the pops. The write then waits on no pop, since the pops
+  // follow stage W's write, and the credits keep both written slots free.
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < WIDTH; i++) begin
-      if (store[i]) begin
-        entry_q[write+index_t'(i)] <= store_entry[i];
+      if (push_i[i]) begin
+        entry_q[write+index_t'(i)] <= push_entry_i[i];
       end
     end
   end
@@ -139,8 +113,8 @@ module tk_aligner_fetch_buffer #(
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .flush_i (flush_i),
-      .add_i   (store_count),
-      .remove_i(pop_stored),
+      .add_i   (push_count),
+      .remove_i(pop_count),
       .read_o  (read),
       .write_o (write),
       .count_o (count)
@@ -150,7 +124,7 @@ module tk_aligner_fetch_buffer #(
   // The pops come at the end of stage P, so the next flags and picks are
   // found beforehand for every pop count from the pointer, the count and the
   // pushes, and the pops only choose one. After p pops the buffer holds the
-  // count plus the pushes less p.
+  // count plus the pushes less p, from the read pointer plus p.
   logic [COUNT_W:0]            occupancy;
   logic [  WIDTH:0]            empty_after;
   logic [  WIDTH:0]            single_after;
@@ -164,11 +138,9 @@ module tk_aligner_fetch_buffer #(
   assign occupancy = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(push_count);
 
   for (genvar p = 0; p <= WIDTH; p++) begin : g_after
-    take_t  stored_taken;
     index_t next_read;
 
-    assign stored_taken = empty_q ? '0 : single_q && p > 1 ? take_t'(1) : take_t'(p);
-    assign next_read = read + index_t'(stored_taken);
+    assign next_read = read + index_t'(p);
     assign empty_after[p] = occupancy == (COUNT_W + 1)'(p);
     assign single_after[p] = occupancy == (COUNT_W + 1)'(p + 1);
 
@@ -217,8 +189,7 @@ module tk_aligner_fetch_buffer #(
   assign count_o = count;
 
   // ASSERTIONS
-  `TK_ASSERT(fetch_buffer_no_overflow,
-             !flush_i |-> count + COUNT_W'(store_count) <= COUNT_W'(DEPTH))
+  `TK_ASSERT(fetch_buffer_no_overflow, !flush_i |-> count + COUNT_W'(push_count) <= COUNT_W'(DEPTH))
   `TK_ASSERT(fetch_buffer_pop_valid, (pop_i & ~head_valid_o) == '0)
   `TK_ASSERT(fetch_buffer_pop_in_order, pop_i[1] |-> pop_i[0])
   `TK_ASSERT(fetch_buffer_push_in_order, push_i[1] |-> push_i[0])

@@ -223,6 +223,7 @@ module tk_aligner_inst_queue
   assign stalled = |slot_valid_o && !slot_ready_i && !flush_i;
 
   `TK_ASSERT(inst_queue_write_fits, flush_i || total <= free_o + take)
+  `TK_ASSERT(inst_queue_take_held, take <= count)
   `TK_ASSERT(inst_queue_take_one_hot, take_o == (ALIGN_WIDTH + 1)'(1) << take)
   `TK_ASSERT(inst_queue_write_in_order, write_i[1] |-> write_i[0])
   `TK_ASSERT(group_contiguous, ((group_valid + 1'b1) & group_valid) == '0)

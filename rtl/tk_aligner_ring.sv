@@ -58,7 +58,7 @@ module tk_aligner_ring #(
 
   // ASSERTIONS
   `TK_ASSERT(ring_within_depth, count_q <= count_t'(DEPTH))
-  `TK_ASSERT(ring_remove_held, COUNT_W'(remove_i) <= count_q)
+  `TK_ASSERT(ring_remove_held, sum_t'(remove_i) <= sum_t'(count_q) + sum_t'(add_i))
   `TK_ASSERT(ring_add_fits,
              flush_i || sum_t'(count_q) + sum_t'(add_i) <= sum_t'(DEPTH) + sum_t'(remove_i))
   `TK_ASSERT(ring_pointers, write_q == read_q + index_t'(count_q))

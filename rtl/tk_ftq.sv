@@ -106,6 +106,7 @@ module tk_ftq
   // ENQUEUE
   logic enq_accept;
   logic [PRED_WIDTH-1:0] enq_valid;
+  logic [PRED_WIDTH-1:0] enq_store;  // written into the ring, in a flush cycle too
   logic [PRED_WIDTH-1:0] enq_reuse;
   logic [PRED_WIDTH-1:0] enq_translated;
   seq_t [PRED_WIDTH-1:0] enq_seq;
@@ -160,6 +161,12 @@ module tk_ftq
   assign enq_valid[0] = enq_accept & ~flush_i;
   assign enq_valid[1] = enq_accept & pred_valid_i[1] & ~flush_i;
   assign enq_last     = enq_valid[1];
+
+  // The ring is written in a flush cycle as well, so that the redirect does
+  // not reach its write enables. The tail stays, and the entry is written
+  // again before anything reads it.
+  assign enq_store[0] = enq_accept;
+  assign enq_store[1] = enq_accept & pred_valid_i[1];
 
   always_comb begin
     for (int unsigned k = 0; k < PRED_WIDTH; k++) begin
@@ -243,7 +250,7 @@ module tk_ftq
       retained_offset[i] = index_t'(i) - head_q[INDEX_W-1:0];
       retained[i] = seq_t'(retained_offset[i]) < occupancy;
       for (int unsigned k = 0; k < PRED_WIDTH; k++) begin
-        enq_write[k][i] = enq_valid[k] && enq_seq[k][INDEX_W-1:0] == index_t'(i);
+        enq_write[k][i] = enq_store[k] && enq_seq[k][INDEX_W-1:0] == index_t'(i);
       end
       resp_write[i] = resp_live && retained[i] && !translated_q[i] && group_q[i] == resp_leader;
     end

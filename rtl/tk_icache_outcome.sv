@@ -208,7 +208,8 @@ module tk_icache_outcome
   // Parity failures and the victim of a new miss come from the acting block
   // at I2, snoop hits from the snoop compare. A snoop's tag read holds off
   // I1 for a cycle, so the two never meet. The valid bits clear in the
-  // notice cycle.
+  // notice cycle. The set is loaded every cycle and read only with the valid
+  // bit, so it waits on the acting lane but not on the late eviction ways.
   logic [IC_WAYS-1:0] victim_evict;
   logic [IC_WAYS-1:0] i2_evict_ways;
   logic i2_parity_error;
@@ -233,11 +234,10 @@ module tk_icache_outcome
       errinfo_q <= '0;
     end else begin
       evict_valid_q <= |i2_evict_ways || snoop_evict_valid_i;
+      evict_set_q   <= snoop_evict_valid_i ? snoop_set_i : act_set;
       if (|i2_evict_ways) begin
-        evict_set_q  <= act_set;
         evict_ways_q <= i2_evict_ways;
       end else if (snoop_evict_valid_i) begin
-        evict_set_q  <= snoop_set_i;
         evict_ways_q <= snoop_evict_ways_i;
       end
       parity_error_q <= i2_parity_error || snoop_parity_error_i;

@@ -150,29 +150,35 @@ module tk_icache_state
 
   // UPDATES
   // The registered updates go in their original order: hits in block order,
-  // then the install.
+  // then the install. Each set is updated from its own bits with a compare
+  // per update, so an update never reads its set back through a mux of every
+  // set, and a second update of the same set does not wait for the first.
   always_comb begin
-    valid_d = valid_q;
-    plru_d = plru_q;
     predict_d = predict_q;
 
-    if (clear_valid_i) begin
-      valid_d[clear_set_i] = valid_d[clear_set_i] & ~clear_ways_i;
-    end
-    if (install_i) begin
-      valid_d[install_set_i][install_way_i] = 1'b1;
-    end
-    if (flash_clear_i) begin
-      valid_d = '0;
-    end
+    for (int unsigned set = 0; set < IC_SETS; set++) begin
+      valid_d[set] = valid_q[set];
+      plru_d[set]  = plru_q[set];
 
-    for (int lane = 0; lane < FETCH_WIDTH; lane++) begin
-      if (touch_q[lane]) begin
-        plru_d[touch_set_q[lane]] = plru_touch(plru_d[touch_set_q[lane]], touch_way_q[lane]);
+      if (clear_valid_i && clear_set_i == IC_SET_W'(set)) begin
+        valid_d[set] = valid_d[set] & ~clear_ways_i;
+      end
+      if (install_i && install_set_i == IC_SET_W'(set)) begin
+        valid_d[set][install_way_i] = 1'b1;
+      end
+
+      for (int lane = 0; lane < FETCH_WIDTH; lane++) begin
+        if (touch_q[lane] && touch_set_q[lane] == IC_SET_W'(set)) begin
+          plru_d[set] = plru_touch(plru_d[set], touch_way_q[lane]);
+        end
+      end
+      if (install_q && install_set_q == IC_SET_W'(set)) begin
+        plru_d[set] = plru_touch(plru_d[set], install_way_q);
       end
     end
-    if (install_q) begin
-      plru_d[install_set_q] = plru_touch(plru_d[install_set_q], install_way_q);
+
+    if (flash_clear_i) begin
+      valid_d = '0;
     end
 
     if (train_q) begin
