@@ -30,10 +30,13 @@ Units
    * - ``tk_ftq``
      - 32 blocks, translation, breakpoint masks, in-order issue from two
        presentation registers, retention, release, resync PC, snoop compare
+       (lookups in ``tk_ftq_xlate``, presentation in ``tk_ftq_present``,
+       resync in ``tk_ftq_resync``)
    * - ``tk_icache``
      - two blocks per cycle, tags and data in banks behind ``tk_ram_1p``,
        valid bits, pseudo-LRU and way predictor in flops, redo queue, parity,
-       miss and fill, snoop, fence.i
+       miss and fill, snoop, fence.i (I1 in ``tk_icache_issue``, I2 and the
+       redo queue in ``tk_icache_outcome``)
    * - ``tk_aligner``
      - fetch buffer on credit, two windows per cycle, boundary prefix,
        straddler carry, fusion pairing, instruction queue, groups of up to
@@ -625,6 +628,29 @@ after a wake wins over a snoop's tag read. The path is idle for gating when
 the count of blocks sent to the legacy path, less the decoder's done reports
 that the queue accepted, is zero. A block dropped behind a fault keeps the
 count above zero until the redirect that must follow it.
+
+Two gate enables are formed from flops of the same clock edge as the flops
+they gate: the legacy enable (``legacy_en_q`` in ``tk_path_power``) and the
+flush term that is ORed into it, which comes from the FTQ's resync flop
+(``resync_valid_q`` in ``tk_ftq_resync``). Synthesis lint reports both,
+because the enable reaches the clock of the aligner and decoder through the
+gate. They are safe because the gate latches its enable while the clock is
+low:
+
+- The enable flop changes just after a rising edge, while the clock is high
+  and the latch is closed, so the gated clock cannot pulse or cut short in
+  that cycle. The new enable passes the latch in the low phase and first
+  decides the next rising edge.
+- A gated flop therefore never sees an edge caused by a register of the same
+  edge, and reads only values from before that edge. The ``tk_clock_gate``
+  simulation model is the same latch, so simulation agrees.
+- The enable only has to settle before the next rising edge, which is the
+  setup check of the gate cell's enable pin. The redirect input that also
+  feeds the flush term has the same check.
+
+We keep the structure, because the enable flops are what keep U1's late
+decision away from the gates, and an enable from a negative-edge flop would
+have half a cycle to settle.
 
 The micro-op cache data banks sit behind one ``tk_clock_gate`` inside
 ``tk_uop_cache_data``. Its enable is the OR of three terms, each from a flop:
