@@ -641,9 +641,13 @@ low:
   and the latch is closed, so the gated clock cannot pulse or cut short in
   that cycle. The new enable passes the latch in the low phase and first
   decides the next rising edge.
-- A gated flop therefore never sees an edge caused by a register of the same
-  edge, and reads only values from before that edge. The ``tk_clock_gate``
-  simulation model is the same latch, so simulation agrees.
+- A gated flop therefore sees no edge caused by a register of the same edge,
+  and in the netlist it reads only values from before that edge.
+- The lint warning is about event order in simulation, where a derived clock
+  can be evaluated after the registers of the same edge have taken their new
+  values. The simulation model of ``tk_clock_gate`` is the same latch and
+  every test passes with it, but we have not inspected the simulator's event
+  order for the gated domains.
 - The enable only has to settle before the next rising edge, which is the
   setup check of the gate cell's enable pin. The redirect input that also
   feeds the flush term has the same check.
