@@ -30,10 +30,13 @@ Units
    * - ``tk_ftq``
      - 32 blocks, translation, breakpoint masks, in-order issue from two
        presentation registers, retention, release, resync PC, snoop compare
+       (lookups in ``tk_ftq_xlate``, presentation in ``tk_ftq_present``,
+       resync in ``tk_ftq_resync``)
    * - ``tk_icache``
      - two blocks per cycle, tags and data in banks behind ``tk_ram_1p``,
        valid bits, pseudo-LRU and way predictor in flops, redo queue, parity,
-       miss and fill, snoop, fence.i
+       miss and fill, snoop, fence.i (I1 in ``tk_icache_issue``, I2 and the
+       redo queue in ``tk_icache_outcome``)
    * - ``tk_aligner``
      - fetch buffer on credit, two windows per cycle, boundary prefix,
        straddler carry, fusion pairing, instruction queue, groups of up to
@@ -279,6 +282,10 @@ flags for the bypass. Each head is then an AND-OR over the stored entries
 and the arriving windows. The pops are known only at the end of P, so the
 next picks and flags are found beforehand for every pop count (0, 1 or 2)
 from the pointer, the count and the pushes, and the pops select one set.
+Every arriving window is written into the ring and counted, and a window
+that P takes through the bypass in its arrival cycle leaves again by the
+pops. The write enables therefore depend on the pushes and the write
+pointer only, never on the pops, which come late in the cycle.
 
 A window's credit returns in the cycle after P retires it into the stage
 register, one bit per window. Two credits can come back in one cycle even
@@ -740,6 +747,33 @@ after a wake wins over a snoop's tag read. The path is idle for gating when
 the count of blocks sent to the legacy path, less the decoder's done reports
 that the queue accepted, is zero. A block dropped behind a fault keeps the
 count above zero until the redirect that must follow it.
+
+Two gate enables are formed from flops of the same clock edge as the flops
+they gate: the legacy enable (``legacy_en_q`` in ``tk_path_power``) and the
+flush term that is ORed into it, which comes from the FTQ's resync flop
+(``resync_valid_q`` in ``tk_ftq_resync``). Synthesis lint reports both,
+because the enable reaches the clock of the aligner and decoder through the
+gate. They are safe because the gate latches its enable while the clock is
+low:
+
+- The enable flop changes just after a rising edge, while the clock is high
+  and the latch is closed, so the gated clock cannot pulse or cut short in
+  that cycle. The new enable passes the latch in the low phase and first
+  decides the next rising edge.
+- A gated flop therefore sees no edge caused by a register of the same edge,
+  and in the netlist it reads only values from before that edge.
+- The lint warning is about event order in simulation, where a derived clock
+  can be evaluated after the registers of the same edge have taken their new
+  values. The simulation model of ``tk_clock_gate`` is the same latch and
+  every test passes with it, but we have not inspected the simulator's event
+  order for the gated domains.
+- The enable only has to settle before the next rising edge, which is the
+  setup check of the gate cell's enable pin. The redirect input that also
+  feeds the flush term has the same check.
+
+We keep the structure, because the enable flops are what keep U1's late
+decision away from the gates, and an enable from a negative-edge flop would
+have half a cycle to settle.
 
 The micro-op cache data banks sit behind one ``tk_clock_gate`` inside
 ``tk_uop_cache_data``. Its enable is the OR of three terms, each from a flop:
