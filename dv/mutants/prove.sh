@@ -19,8 +19,9 @@ case ${1:-} in --check | --record) mode=${1#--}; shift ;; esac
 
 column() { awk -F'\t' -v id="$1" -v c="$2" '$1 == id { print $c }' "$equivalent"; }
 
-# Gold and gate copies of the row's module, the miter script and the proof
-# script, in $out/ID
+# Gold and gate copies of the row's module and the scripts, in $out/ID. A
+# mutant whose netlist is the design's, once elaborated, is equal from the
+# same start. Otherwise a miter of the two is proved from reset.
 prepare() {
   local id=$1 dir=$2 file line old new module at unread port reader
   IFS=$'\t' read -r _ _ file line _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -34,6 +35,18 @@ prepare() {
     "$dir/gold.sv" >"$dir/gate.sv"
   module=$(basename "$file" .sv)
   unread=$(column "$id" 2)
+  for side in gold gate; do
+    {
+      echo "read_slang -DSYNTHESIS tk_pkg.sv tk_isa_pkg.sv $side.sv --top $module"
+      echo "proc"
+      for port in ${unread//,/ }; do echo "delete -port w:${port%%:*}"; done
+      echo "opt_clean"
+      echo "rename $module design"
+      echo "attrmap -remove src"
+      echo "attrmap -modattr -remove src"
+      echo "write_rtlil $side.il"
+    } >"$dir/$side.ys"
+  done
   {
     for side in gold gate; do
       echo "read_slang -DSYNTHESIS tk_pkg.sv tk_isa_pkg.sv $side.sv --top $module"
@@ -78,6 +91,8 @@ prove() {
   (
     cd "$dir"
     { [[ ! -s unread.ys ]] || yosys -q unread.ys; } >unread.log 2>&1 || { echo "a port left out of the miter is read"; exit 1; }
+    yosys -q gold.ys >/dev/null 2>&1 && yosys -q gate.ys >/dev/null 2>&1 || { echo "a copy does not elaborate"; exit 1; }
+    cmp -s gold.il gate.il && { echo "the same netlist once elaborated"; exit 0; }
     yosys -q -l miter.log miter.ys >/dev/null 2>&1 || { echo "the miter does not build"; exit 1; }
     python3 "$here/reset_miter.py" flat.il miter.il
     timeout "$limit" sby -f proof.sby >proof.log 2>&1 || { echo "$(tail -1 proof.log)"; exit 1; }
