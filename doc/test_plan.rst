@@ -241,7 +241,7 @@ Micro-op cache unit testbench
 
 ``make test-uop-cache`` drives ``tk_uop_cache`` alone at four sizes (32x8,
 the shipped size, 8x4, 64x8 and 4x2) against its own model
-(dv/uop_cache). Its 44 tests run at ``SEED``. The random tests are
+(dv/uop_cache). Its 45 tests run at ``SEED``. The random tests are
 checked by the model in every cycle, and a lookup that hits with no valid
 entry in the model is a stale delivery and fails the run.
 
@@ -263,6 +263,11 @@ dv/uop_cache/uop_cache.mk).
 A random test draws sfence.vma and faults whenever no redirect is pending.
 The redirect that follows a fence.i, a breakpoint write, an sfence.vma or
 a fault is sent even when the test's list of items has run out.
+
+``notice_sweep`` sends an eviction notice for a build's line at every delay
+from 0 to 63 cycles after its block, across the build's capture, data write
+and commit, and then sends the block again. The model checks the stream
+whether the build was dropped, cancelled or kept.
 
 Directed tests of the micro-op cache
 ------------------------------------
@@ -517,6 +522,13 @@ a gated path.
      - hit runs of 1,500 to 4,000 iterations, far beyond the idle timer's
        range, with SLEEP_AFTER 255 and then 16 and WAKE_CYCLES 3; at least
        four wakes must come with the timer saturated
+   * - ``counter_wrap``
+     - hit runs of 2,500 to 6,000 iterations with SLEEP_AFTER 255, rename
+       stalled 30% of cycles; once gated, the path must stay gated until a
+       legacy send or flush (a timer that wrapped at 256 would ungate it),
+       at least two runs must stay gated for 512 cycles, and CNT_CYCLES,
+       read every 4,096 cycles up to past 2^17, must rise by exactly the
+       cycles between its reads
    * - ``power_fill_sleep``
      - R7: the exit's line is snooped out and a planted misprediction sends a
        wrong-path block into it with an L2 latency of 140. Rename redirects
@@ -638,6 +650,89 @@ micro-op cache and the path controller:
    * - the tag written before its data, a victim read by a lookup in
        flight
      - no directed test, only the random runs of ``test-uop-cache``
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of ``rtl/`` and reports
+every cover point (the ``TK_COVER`` properties) by name. It builds the
+top-level harness, the aligner testbench and the micro-op cache testbench at
+its shipped size (32x8) once each with Verilator's ``--coverage-line`` and
+``--coverage-user``, and runs on them the runs of ``make test``: every
+top-level run but the seven parameter builds, the aligner tests, and the
+micro-op cache tests with their pinned runs at 32x8. The run lists are
+those of dv/tests.mk and the unit fragments. Each run writes its own counts,
+``verilator_coverage`` merges them and ``dv/coverage/report.py`` reports
+them by unit.
+
+Verilator counts a block of statements as one line point and each side of
+an ``if`` or ``?:`` as one branch point. We count a source line as hit when
+a point that holds it was hit, and merge the points of one line across the
+builds and instances. Only files under ``rtl/`` count, not the RAM models.
+
+The targets are 90% of lines and 90% of branches, with every cover point
+hit or excluded. The target fails below either figure, on a missed cover
+point, on a run that fails (its counts would be missing), and on an
+exclusion that matches no point.
+
+``make coverage SEED=11`` gave these figures (source lines and branch
+sides hit, of those counted):
+
+=====================  ===============  ===============
+unit                   lines            branches
+=====================  ===============  ===============
+FTQ                    271 of 271       68 of 68
+instruction cache      473 of 475       182 of 182
+aligner                208 of 208       88 of 88
+decoder                525 of 526       159 of 160
+micro-op cache         924 of 927       268 of 271
+path controller        206 of 208       72 of 72
+micro-op queue         120 of 120       42 of 42
+registers              129 of 129       20 of 20
+top level              75 of 77         23 of 24
+RAM and gate wrappers  3 of 3           2 of 2
+``rtl/``               2,934 of 2,944   924 of 929
+                       (99.7%)          (99.5%)
+=====================  ===============  ===============
+
+Of the 85 cover points, 82 were hit and three are excluded.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, each with its
+reason. A row names a file glob and a cover point, a source text or a
+branch side, never a line number, so it survives lines moving and files
+being split within the glob. A row that matches nothing fails the report,
+and is then rewritten or removed. Three cover points and one branch side
+are excluded:
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - reason
+   * - ``tk_icache.first_fetch_beats_snoop``
+     - not reached, and believed unreachable from reading the RTL. A snoop
+       turns urgent after waiting three cycles for the tag slot, and while
+       the path is gated or waking no fetch or fill holds the slot.
+   * - ``tk_uop_cache_build.CoverWriteStall``
+     - unreachable, because the data banks take a build write in every
+       cycle out of reset
+   * - ``tk_uop_cache_tags.CoverCommitCancelled``
+     - not reached. The build aborts on every notice, sfence.vma or
+       fence.i that meets it before its commit, so the tags never see a
+       commit whose ways were all invalidated. ``notice_sweep`` puts a
+       notice at every delay up to 63 cycles and did not reach it.
+   * - the else side of ``if (MAX_LINES > 2)`` in ``tk_uop_cache_tags``
+     - MAX_LINES is 3 in every build
+
+The points not hit are listed in ``build/coverage/missed.txt``. They are the
+``default`` arms of four state or operation cases (``tk_decode_slot``,
+``tk_icache_fence``, ``tk_icache_snoop`` and ``tk_path_power``), the
+breakpoint side of a partial micro-op's exception in ``tk_decode_slot`` (a
+partial instruction that carries an armed breakpoint), one side of an
+inclusion check of ``tk_frontend`` that runs only in simulation, and three
+branch sides of the micro-op cache build and tags. None is excluded, because
+the targets are met without it, and a test of a partial instruction with a
+breakpoint is not written yet.
 
 Cases not covered yet
 ---------------------
