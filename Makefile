@@ -135,8 +135,12 @@ TEST_PARTS := test-top test-uop-cache test-aligner model-check
 test:
 	@$(MAKE) --no-print-directory -k -O $(PARALLEL) $(TEST_PARTS)
 
+# The four-state simulator runs the harness slower than Verilator, so its
+# runs get a longer time limit.
+SIM4_TIMEOUT ?= 600
+
 sim4:
-	$(MAKE) test BUILD=$(BUILD)/sim4 VERILATOR='$(SIM4_VERILATOR)'
+	$(MAKE) test BUILD=$(BUILD)/sim4 VERILATOR='$(SIM4_VERILATOR)' HARNESS_TIMEOUT=$(SIM4_TIMEOUT)
 
 mutants:
 	dv/mutants/run.sh
