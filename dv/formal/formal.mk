@@ -7,18 +7,26 @@
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 600
-FORMAL_PROOFS := queue-safe queue-fair
+FORMAL_PROOFS := queue-safe queue-fair write_order-safe
 FORMAL_SOURCES := $(wildcard dv/formal/fv_*.sv dv/formal/*.sby) $(RTL_SOURCES) rtl/tk_assert.svh
 
-sby_setting = $(shell awk '$$1 == "$(2)" { print $$2; exit }' dv/formal/$(1).sby)
-sby_engine = $(shell awk '/^\[engines\]/ { getline; print; exit }' dv/formal/$(1).sby)
+# An option or engine line may belong to one task ("fair: mode prove").
+sby_setting = $(shell awk -v key=$(3) -v task=$(2): \
+	'$$1 == key { value = $$2 } $$1 == task && $$2 == key { value = $$3 } END { print value }' \
+	dv/formal/$(1).sby)
+sby_engine = $(shell awk -v task=$(2): '/^\[/ { section = $$0; next } \
+	section == "[engines]" && NF { if ($$1 == task) { $$1 = ""; value = $$0 } \
+	else if ($$1 !~ /:$$/) { value = $$0 } } END { sub(/^ /, "", value); print value }' \
+	dv/formal/$(1).sby)
+proof_file = $(firstword $(subst -, ,$(1)))
+proof_task = $(lastword $(subst -, ,$(1)))
 
 $(FORMAL_BUILD)/%.result: $(FORMAL_SOURCES)
 	@mkdir -p $(@D)
 	@proof=$*; file=$${proof%%-*}; task=$${proof#*-}; \
-	mode='$(call sby_setting,$(firstword $(subst -, ,$*)),mode)'; \
-	depth='$(call sby_setting,$(firstword $(subst -, ,$*)),depth)'; \
-	engine='$(call sby_engine,$(firstword $(subst -, ,$*)))'; \
+	mode='$(call sby_setting,$(call proof_file,$*),$(call proof_task,$*),mode)'; \
+	depth='$(call sby_setting,$(call proof_file,$*),$(call proof_task,$*),depth)'; \
+	engine='$(call sby_engine,$(call proof_file,$*),$(call proof_task,$*))'; \
 	start=$$(date +%s); \
 	( cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$$proof $$file.sby $$task ) \
 		> $(FORMAL_BUILD)/$$proof.log 2>&1 || true; \
