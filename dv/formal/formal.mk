@@ -7,7 +7,7 @@
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 600
-FORMAL_PROOFS := queue-safe queue-fair write_order-safe
+FORMAL_PROOFS := queue-safe queue-fair write_order-safe fusion-safe fusion-cover
 FORMAL_SOURCES := $(wildcard dv/formal/fv_*.sv dv/formal/*.sby) $(RTL_SOURCES) rtl/tk_assert.svh
 
 # An option or engine line may belong to one task ("fair: mode prove").
@@ -35,6 +35,7 @@ $(FORMAL_BUILD)/%.result: $(FORMAL_SOURCES)
 	if [ $$seconds -ge $(FORMAL_TIMEOUT) ]; then status=TIMEOUT; fi; \
 	case "$$mode" in \
 		bmc) kind="bounded, depth $$depth" ;; \
+		cover) kind="every cover reached within depth $$depth" ;; \
 		prove) if [ "$${engine%% *}" = abc ]; then kind="unbounded (PDR)"; \
 			else kind="unbounded (k-induction, depth $$depth)"; fi ;; \
 		*) kind="mode $$mode" ;; \
