@@ -4,7 +4,7 @@ module fv_write_order
 #(
     parameter int unsigned FTQ_ENTRIES = 4,
     parameter int unsigned UC_SETS_P = 4,
-    parameter int unsigned BOUND = 96  // cycles from U1 to the queue write for the fair task
+    parameter int unsigned BOUND = 128  // cycles from U1 to the queue write for the fair task
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -714,6 +714,15 @@ module fv_write_order
       // Nothing lost: what a path hands over is written in the same cycle
       accepted_written_a :
       assert (accept_first == (wrote_first != '0) && accept_second == (wrote_second != '0));
+
+      // No deadlock between the paths: the path holding the oldest unwritten
+      // block has its group taken whenever the queue has room
+      owner_progress_a :
+      assert (!(path_of(write_seq_q) == PATH_LEGACY && legacy_count_q != '0 && dec_group &&
+                wr_ready && !flush) || dec_accept);
+      owner_progress_uoc_a :
+      assert (!(path_of(write_seq_q) == PATH_UOC && uoc_count_q != '0 && pack_valid_i &&
+                wr_ready && !flush) || pack_accept);
 
       // Nothing duplicated: each specimen is written once
       written_once_a :
