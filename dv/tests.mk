@@ -5,6 +5,7 @@ HARNESS_RUNS := $(HARNESS_BUILD)/runs
 HARNESS_CASES := $(HARNESS_BUILD)/cases
 HARNESS_CXX_SOURCES := $(wildcard dv/harness/*.cc) dv/common/tk_program.cc dv/model/tk_model.cc
 HARNESS_HEADERS := $(wildcard dv/harness/*.h) dv/common/tk_program.h dv/model/tk_model.h
+HARNESS_CHECKERS := dv/formal/fv_frontend_bind.sv
 HARNESS_TIMEOUT ?= 120
 
 # Lint runs separately, so warnings do not stop the test build. Unknown values
@@ -19,9 +20,9 @@ HARNESS_VFLAGS := $(HARNESS_MODEL_FLAGS) --build \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model" \
 	$(VERILATOR_CXX)
 
-$(HARNESS): $(HARNESS_CXX_SOURCES) $(HARNESS_HEADERS) $(RTL_LIST) $(RTL_SOURCES) $(MACRO_MODELS)
+$(HARNESS): $(HARNESS_CXX_SOURCES) $(HARNESS_HEADERS) $(RTL_LIST) $(RTL_SOURCES) $(MACRO_MODELS) $(HARNESS_CHECKERS)
 	@mkdir -p $(HARNESS_BUILD)
-	$(VERILATOR) $(HARNESS_VFLAGS) $(call VERILATOR_JOBS,$(JOBS)) -Mdir $(HARNESS_BUILD)/obj -F $(RTL_LIST) $(MACRO_MODELS) $(abspath $(HARNESS_CXX_SOURCES)) \
+	$(VERILATOR) $(HARNESS_VFLAGS) $(call VERILATOR_JOBS,$(JOBS)) -Mdir $(HARNESS_BUILD)/obj -F $(RTL_LIST) $(MACRO_MODELS) $(HARNESS_CHECKERS) $(abspath $(HARNESS_CXX_SOURCES)) \
 		> $(HARNESS_BUILD)/build.log 2>&1 || { tail -40 $(HARNESS_BUILD)/build.log; exit 1; }
 	cp $(HARNESS_BUILD)/obj/tk_harness $@
 
@@ -135,10 +136,10 @@ comma := ,
 # The model's own make runs here rather than through Verilator, so that it
 # can be given the harness objects.
 define param_build
-$(HARNESS_BUILD)/param-$(1)/tk_harness: $(HARNESS) $(RTL_LIST) $(RTL_SOURCES) $(MACRO_MODELS)
+$(HARNESS_BUILD)/param-$(1)/tk_harness: $(HARNESS) $(RTL_LIST) $(RTL_SOURCES) $(MACRO_MODELS) $(HARNESS_CHECKERS)
 	@mkdir -p $$(@D)
 	$(VERILATOR) $(HARNESS_MODEL_FLAGS) $(VERILATOR_CXX) --verilate-jobs 1 $(2) -Mdir $$(@D)/obj \
-		-F $(RTL_LIST) $(MACRO_MODELS) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+		-F $(RTL_LIST) $(MACRO_MODELS) $(HARNESS_CHECKERS) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 	@for header in $(HARNESS_INTERFACE); do \
 		cmp -s $(HARNESS_BUILD)/obj/$$$$header $$(@D)/obj/$$$$header || \
 			{ echo "$$@: $$$$header differs from the harness objects' own"; exit 1; }; \
