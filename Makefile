@@ -181,6 +181,12 @@ pnr-%:
 	date +%s > $(PNR_DIR)/$*/end
 	python3 pnr/layout_report.py $(PNR_DIR)/$*
 
+# A unit's synthesis alone, to size it before a layout.
+pnr-synth-%:
+	mkdir -p $(PNR_DIR)/$*
+	$(call synth_command,$*,$(PNR_DIR)/$*/synth,$(PNR_PARAMETERS_$*)) > $(PNR_DIR)/$*/synth.log 2>&1
+	python3 syn/timing_summary.py $(PNR_DIR)/$*/synth
+
 # NOT BUILT YET
 coverage formal:
 	@echo "$@: not built yet" >&2
