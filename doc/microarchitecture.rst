@@ -537,7 +537,9 @@ Micro-op cache
 - The packer finds each micro-op's last halfword from its PC and length
   (modulo 16, so a straddler ends at 0) and keeps the micro-ops of a line that
   end at or before the block's end. They are a prefix of the line, and the
-  last one kept ends the block.
+  last one kept ends the block. The room for the next bank reads still
+  counts every line whole, which keeps these compares off the path from the
+  bank outputs to the bank enables.
 - Every invalidation takes one cycle and removes whole entries: an eviction
   notice by pointer, sfence.vma by ASID or all, fence.i by flash clear, and
   the victims of an allocation. The victims are cleared in the cycle after

@@ -129,17 +129,25 @@ module tk_uop_cache_packer
 
   // LINE SIZES
   // An empty block's line still takes one entry, which holds its marker.
+  // The room for the next reads counts the lines whole, which keeps the
+  // micro-op end compares off the path from the banks to the bank enables.
   line_slots_t [LINES_IN-1:0] line_entries;
+  line_slots_t [LINES_IN-1:0] line_entries_whole;
   incoming_t                  incoming_count;
+  incoming_t                  incoming_whole;
 
   always_comb begin
     for (int unsigned line = 0; line < LINES_IN; line++) begin
       line_entries[line] = '0;
+      line_entries_whole[line] = '0;
       if (line_valid_i[line]) begin
         line_entries[line] = (line_i[line].count == '0) ? line_slots_t'(1) : line_kept[line];
+        line_entries_whole[line] = (line_i[line].count == '0) ? line_slots_t'(1) :
+            line_slots_t'(line_i[line].count);
       end
     end
     incoming_count = incoming_t'(line_entries[0]) + incoming_t'(line_entries[1]);
+    incoming_whole = incoming_t'(line_entries_whole[0]) + incoming_t'(line_entries_whole[1]);
   end
 
   // LINE ENTRIES
@@ -290,9 +298,9 @@ module tk_uop_cache_packer
   assign space_held = space_t'(ENTRIES) - space_t'(occupancy_q);
   assign space_taken = space_held + space_t'(group_entries);
   assign room_lines_o = take ? lines_for(
-      space_taken, incoming_count
+      space_taken, incoming_whole
   ) : lines_for(
-      space_held, incoming_count
+      space_held, incoming_whole
   );
 
   // POINTERS AND OCCUPANCY
