@@ -158,7 +158,10 @@ module tk_uop_cache_tags
 
   // REGISTERED READS
   // Reads mark their ways used one cycle late. The plan does not need the
-  // marks sooner, and the read itself pins its ways from the queue.
+  // marks sooner, and the read itself pins its ways from the queue. A read
+  // marks every way of its entry, also the lines past the block's end, so
+  // that no line of an entry in use looks unused to the plan.
+  line_count_t [1:0] lookup_entry_lines;
   logic [1:0] read_valid_q;
   uc_set_t [1:0] read_set_q;
   line_count_t [1:0] read_lines_q;
@@ -174,7 +177,7 @@ module tk_uop_cache_tags
       read_valid_q <= read_valid_i;
       for (int unsigned b = 0; b < 2; b++) begin
         read_set_q[b]   <= read_i[b].set;
-        read_lines_q[b] <= read_i[b].lines;
+        read_lines_q[b] <= lookup_entry_lines[b];
         read_way_q[b]   <= read_i[b].way;
       end
     end
@@ -270,9 +273,21 @@ module tk_uop_cache_tags
       lookup_match1, lookup_row[1], lookup_lines[1], lookup_key_i[1].taken
   );
 
+  always_comb begin
+    lookup_entry_lines = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (lookup_match0[w]) begin
+        lookup_entry_lines[0] = lookup_entry_lines[0] | lookup_row[0][w].lines;
+      end
+      if (lookup_match1[w]) begin
+        lookup_entry_lines[1] = lookup_entry_lines[1] | lookup_row[1][w].lines;
+      end
+    end
+  end
+
   assign lookup_hit_o[0] = lookup_valid_i[0] && lookup_any0;
   assign lookup_hit_o[1] = lookup_valid_i[1] && |lookup_match1;
-  assign lookup_info_o = {lookup_info1, lookup_info0};
+  assign lookup_info_o   = {lookup_info1, lookup_info0};
 
   // STAGE P CHECKS
   // The same rule as the lookups, on the registered valid bits, with the
@@ -560,6 +575,13 @@ module tk_uop_cache_tags
       `TK_ASSERT(HitLinesInEntry,
                  lookup_hit_o[b] && hit_way[w] |-> lookup_lines[b][w] <= lookup_row[b][w].lines)
     end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_read_checks
+    `TK_ASSERT(ReadFromLookup,
+               read_valid_i[b] |-> lookup_hit_o[b] &&
+               read_i[b].lines == lookup_info_o[b].lines &&
+               read_i[b].lines <= lookup_entry_lines[b])
   end
 
   // Allocation
