@@ -451,9 +451,11 @@ module tk_uop_cache_build
   end
 
   // Block context, copied at the start so that the build keeps comparing it
-  // after the block has left the table
+  // after the block has left the table. It is copied in every idle cycle and
+  // the ways in every waiting cycle, which keeps the late start and grant off
+  // the enables of these registers.
   always_ff @(posedge clk_i) begin
-    if (start) begin
+    if (state_q == BUILD_IDLE) begin
       seq_q <= start_seq;
       key_q <= start_row.key;
       carry_in_q <= start_carry_in;
@@ -465,7 +467,7 @@ module tk_uop_cache_build
     if (capturing) begin
       carry_out_q <= carry_out_next;
     end
-    if (alloc_valid_o) begin
+    if (state_q == BUILD_WAIT) begin
       way_q <= alloc_way_i;
     end
   end

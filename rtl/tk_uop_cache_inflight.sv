@@ -141,23 +141,23 @@ module tk_uop_cache_inflight
     end
   end
 
+  // The fields are taken every cycle, so that U1's late decision only
+  // reaches the valid bits.
   always_ff @(posedge clk_i) begin
     for (int unsigned k = 0; k < 2; k++) begin
-      if (legacy_valid_i[k]) begin
-        legacy_q[k].seq <= legacy_i[k].seq;
-        legacy_q[k].key.window <= legacy_i[k].va_window;
-        legacy_q[k].key.asid <= legacy_i[k].asid;
-        legacy_q[k].key.xlate <= legacy_i[k].xlate;
-        legacy_q[k].key.start_hw <= legacy_i[k].start_hw;
-        legacy_q[k].key.end_hw <= legacy_i[k].end_hw;
-        legacy_q[k].key.taken <= legacy_i[k].taken;
-        legacy_q[k].after_uoc <= legacy_i[k].after_uoc;
-        legacy_q[k].prev_valid <= legacy_i[k].after_uoc && legacy_i[k].uoc_carry;
-        legacy_q[k].prev_ptr <= legacy_i[k].uoc_carry_ptr;
-        legacy_q[k].eligible <= !legacy_i[k].legacy_only && legacy_i[k].fault == FAULT_NONE;
-        legacy_q[k].filter_hit <= filter_hit_i[k];
-        legacy_q[k].stale <= legacy_stale_i[k];
-      end
+      legacy_q[k].seq <= legacy_i[k].seq;
+      legacy_q[k].key.window <= legacy_i[k].va_window;
+      legacy_q[k].key.asid <= legacy_i[k].asid;
+      legacy_q[k].key.xlate <= legacy_i[k].xlate;
+      legacy_q[k].key.start_hw <= legacy_i[k].start_hw;
+      legacy_q[k].key.end_hw <= legacy_i[k].end_hw;
+      legacy_q[k].key.taken <= legacy_i[k].taken;
+      legacy_q[k].after_uoc <= legacy_i[k].after_uoc;
+      legacy_q[k].prev_valid <= legacy_i[k].after_uoc && legacy_i[k].uoc_carry;
+      legacy_q[k].prev_ptr <= legacy_i[k].uoc_carry_ptr;
+      legacy_q[k].eligible <= !legacy_i[k].legacy_only && legacy_i[k].fault == FAULT_NONE;
+      legacy_q[k].filter_hit <= filter_hit_i[k];
+      legacy_q[k].stale <= legacy_stale_i[k];
     end
   end
 

@@ -242,19 +242,18 @@ module tk_uop_cache_tags
     end
   end
 
-  // Hit fields are an AND-OR of the matching way. Only a block that ends at
-  // the entry's end takes its dangling halfword, and a served taken block
-  // never does.
+  // Hit fields are an AND-OR of the matching way. The carry-out is given as
+  // stored, because only a sequential block takes it, and the block before
+  // a sequential one is not taken and so ends at the entry's end.
   function automatic uc_hit_t hit_fields(input way_mask_t match, input uc_tag_t [WAYS-1:0] row,
-                                         input logic [WAYS-1:0][UC_LINE_COUNT_W-1:0] lines,
-                                         input logic taken);
+                                         input logic [WAYS-1:0][UC_LINE_COUNT_W-1:0] lines);
     uc_hit_t info;
     info = '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
       if (match[w]) begin
         info.lines      = info.lines | lines[w];
         info.way        = info.way | row[w].line_way;
-        info.carry_out  = info.carry_out | (row[w].carry_out && !taken);
+        info.carry_out  = info.carry_out | row[w].carry_out;
         info.carry_bits = info.carry_bits | row[w].carry_bits;
         info.ptr        = info.ptr | row[w].ptr;
       end
@@ -263,15 +262,11 @@ module tk_uop_cache_tags
   endfunction
 
   assign lookup_match0 = lookup_carry_i ? lookup_serve[0][1] : lookup_serve[0][0];
-  assign lookup_info0 = hit_fields(
-      lookup_match0, lookup_row[0], lookup_lines[0], lookup_key_i[0].taken
-  );
+  assign lookup_info0 = hit_fields(lookup_match0, lookup_row[0], lookup_lines[0]);
   assign lookup_any0 = |lookup_match0;
   assign carry_in1 = !lookup_taken_i && lookup_any0 && lookup_info0.carry_out;
   assign lookup_match1 = carry_in1 ? lookup_serve[1][1] : lookup_serve[1][0];
-  assign lookup_info1 = hit_fields(
-      lookup_match1, lookup_row[1], lookup_lines[1], lookup_key_i[1].taken
-  );
+  assign lookup_info1 = hit_fields(lookup_match1, lookup_row[1], lookup_lines[1]);
 
   always_comb begin
     lookup_entry_lines = '0;
