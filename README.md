@@ -247,7 +247,7 @@ within the clock everywhere else.
   still missed.
 - The RTL is above the 7,000 to 9,000 lines (`wc -l` of rtl/*.sv and
   rtl/*.svh) that the requirements expect. The micro-op cache tags and build
-  are split into modules of at most 400 lines of logic (tk_uop_cache_tags.sv
+  are split into modules of at most 450 lines of logic (tk_uop_cache_tags.sv
   has 609 lines with its assertions), and tk_ftq.sv (856 lines) and
   tk_icache.sv (799) are still past the requirements' split guide of about
   600 lines of logic.
