@@ -158,7 +158,10 @@ module tk_uop_cache_tags
 
   // REGISTERED READS
   // Reads mark their ways used one cycle late. The plan does not need the
-  // marks sooner, and the read itself pins its ways from the queue.
+  // marks sooner, and the read itself pins its ways from the queue. A read
+  // marks every way of its entry, also the lines past the block's end, so
+  // that no line of an entry in use looks unused to the plan.
+  line_count_t [1:0] lookup_entry_lines;
   logic [1:0] read_valid_q;
   uc_set_t [1:0] read_set_q;
   line_count_t [1:0] read_lines_q;
@@ -174,7 +177,7 @@ module tk_uop_cache_tags
       read_valid_q <= read_valid_i;
       for (int unsigned b = 0; b < 2; b++) begin
         read_set_q[b]   <= read_i[b].set;
-        read_lines_q[b] <= read_i[b].lines;
+        read_lines_q[b] <= lookup_entry_lines[b];
         read_way_q[b]   <= read_i[b].way;
       end
     end
@@ -239,19 +242,18 @@ module tk_uop_cache_tags
     end
   end
 
-  // Hit fields are an AND-OR of the matching way. Only a block that ends at
-  // the entry's end takes its dangling halfword, and a served taken block
-  // never does.
+  // Hit fields are an AND-OR of the matching way. The carry-out is given as
+  // stored, because only a sequential block takes it, and the block before
+  // a sequential one is not taken and so ends at the entry's end.
   function automatic uc_hit_t hit_fields(input way_mask_t match, input uc_tag_t [WAYS-1:0] row,
-                                         input logic [WAYS-1:0][UC_LINE_COUNT_W-1:0] lines,
-                                         input logic taken);
+                                         input logic [WAYS-1:0][UC_LINE_COUNT_W-1:0] lines);
     uc_hit_t info;
     info = '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
       if (match[w]) begin
         info.lines      = info.lines | lines[w];
         info.way        = info.way | row[w].line_way;
-        info.carry_out  = info.carry_out | (row[w].carry_out && !taken);
+        info.carry_out  = info.carry_out | row[w].carry_out;
         info.carry_bits = info.carry_bits | row[w].carry_bits;
         info.ptr        = info.ptr | row[w].ptr;
       end
@@ -260,19 +262,27 @@ module tk_uop_cache_tags
   endfunction
 
   assign lookup_match0 = lookup_carry_i ? lookup_serve[0][1] : lookup_serve[0][0];
-  assign lookup_info0 = hit_fields(
-      lookup_match0, lookup_row[0], lookup_lines[0], lookup_key_i[0].taken
-  );
+  assign lookup_info0 = hit_fields(lookup_match0, lookup_row[0], lookup_lines[0]);
   assign lookup_any0 = |lookup_match0;
   assign carry_in1 = !lookup_taken_i && lookup_any0 && lookup_info0.carry_out;
   assign lookup_match1 = carry_in1 ? lookup_serve[1][1] : lookup_serve[1][0];
-  assign lookup_info1 = hit_fields(
-      lookup_match1, lookup_row[1], lookup_lines[1], lookup_key_i[1].taken
-  );
+  assign lookup_info1 = hit_fields(lookup_match1, lookup_row[1], lookup_lines[1]);
+
+  always_comb begin
+    lookup_entry_lines = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (lookup_match0[w]) begin
+        lookup_entry_lines[0] = lookup_entry_lines[0] | lookup_row[0][w].lines;
+      end
+      if (lookup_match1[w]) begin
+        lookup_entry_lines[1] = lookup_entry_lines[1] | lookup_row[1][w].lines;
+      end
+    end
+  end
 
   assign lookup_hit_o[0] = lookup_valid_i[0] && lookup_any0;
   assign lookup_hit_o[1] = lookup_valid_i[1] && |lookup_match1;
-  assign lookup_info_o = {lookup_info1, lookup_info0};
+  assign lookup_info_o   = {lookup_info1, lookup_info0};
 
   // STAGE P CHECKS
   // The same rule as the lookups, on the registered valid bits, with the
@@ -560,6 +570,13 @@ module tk_uop_cache_tags
       `TK_ASSERT(HitLinesInEntry,
                  lookup_hit_o[b] && hit_way[w] |-> lookup_lines[b][w] <= lookup_row[b][w].lines)
     end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_read_checks
+    `TK_ASSERT(ReadFromLookup,
+               read_valid_i[b] |-> lookup_hit_o[b] &&
+               read_i[b].lines == lookup_info_o[b].lines &&
+               read_i[b].lines <= lookup_entry_lines[b])
   end
 
   // Allocation
