@@ -885,8 +885,9 @@ class Bench {
     slot_req_now_ = top_->slot_req_o;
     stats.built += built;
     stats.aborted += aborted;
-    if (built) trace("built_o");
-    if (aborted) trace("aborted_o");
+    if (built || aborted || slot_req_now_ != slot_req_at_start)
+      trace(std::string(built ? "built_o " : aborted ? "aborted_o " : "slot_req_o changes, ") + "model build " +
+            model_.build_text());
     for (const std::string& text : model_.end(slot_req_now_, built, aborted)) report(text);
 
     if (events_.flush) {

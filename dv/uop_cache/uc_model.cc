@@ -93,6 +93,16 @@ bool Model::is_candidate(unsigned seq) const {
   return row.valid && row.block.seq == seq && row.candidate != Tri::kNo;
 }
 
+std::string Model::build_text() const {
+  if (!build_) return "none";
+  const char* phase = build_->phase == Phase::kCapturing ? "capturing"
+                      : build_->phase == Phase::kFinished ? "finished"
+                                                          : "granted";
+  return std::string(phase) + " seq " + std::to_string(build_->seq) + " " + build_->row.block.key.str() +
+         (build_->drop == Tri::kYes ? " dropped" : build_->drop == Tri::kMaybe ? " maybe dropped" : "") +
+         (build_->reason.empty() ? "" : " (" + build_->reason + ")");
+}
+
 bool Model::capture_settled() const {
   if (!build_) return now_ > settle_after_;
   if (build_->drop != Tri::kNo) return false;
@@ -115,6 +125,7 @@ void Model::read_sent(unsigned seq, const Key& key, unsigned lines) {
   read.lines = lines;
   read.removed = entries_.count(key) == 0;  // hit in the cycle of its invalidation
   reads_[seq] = read;
+  set_changed_at_[set_of(key.window)] = now_;
 }
 
 void Model::place(const Entry& entry) {
@@ -160,6 +171,7 @@ void Model::remove(std::map<Key, Entry>::iterator it) {
     if (read.key == it->first) read.removed = true;
   dying_[it->first] = it->second;
   changed_at_[it->first] = now_;
+  set_changed_at_[set_of(it->first.window)] = now_;
   entries_.erase(it);
   ++stats.invalidated;
 }
@@ -212,6 +224,7 @@ void Model::reset() {
   legacy_count_ = 0;
   reads_.clear();
   changed_at_.clear();
+  set_changed_at_.clear();
   uoc_en_changed_ = false;
   notices_.clear();
   last_notices_.clear();
@@ -708,8 +721,17 @@ std::vector<std::string> Model::end(bool slot_req, bool built, bool aborted) {
       build.requested = true;
       build.requested_at = now_;
     }
+    // A lookup or an invalidation that changes the build's set holds the
+    // request until the tags plan again, so the wait counts from the last one.
+    // A build may also wait while reads pin ways of its set.
+    unsigned build_set = set_of(build.entry.key.window);
+    auto changed = set_changed_at_.find(build_set);
+    uint64_t plan_from = std::max(build.finished_at,
+                                  changed == set_changed_at_.end() ? uint64_t(0) : changed->second);
+    for (const auto& [seq, read] : reads_)
+      if (set_of(read.key.window) == build_set) plan_from = now_;
     if (build.phase == Phase::kFinished && build.drop == Tri::kNo && !build.requested &&
-        now_ > build.finished_at + 8) {
+        now_ > plan_from + 8) {
       errors_.push_back("finished build of " + build.entry.key.str() +
                         " never raised slot_req_o");
       build_.reset();

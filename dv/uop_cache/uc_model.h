@@ -196,6 +196,7 @@ class Model {
   bool capture_settled() const;
   bool is_candidate(unsigned seq) const;
   bool build_busy() const { return build_.has_value(); }
+  std::string build_text() const;  // the build in progress, for traces
   bool stopped() const { return stopped_; }
   const std::map<Key, Entry>& entries() const { return entries_; }
   const Entry* find(const Key& key) const;
@@ -271,6 +272,7 @@ class Model {
   std::map<Key, Entry> dying_;  // invalidated this cycle, lookups may still see them
   std::map<unsigned, Read> reads_;  // by seq
   std::map<Key, uint64_t> changed_at_;  // last cycle an entry of the key came, went or was planned over
+  std::map<unsigned, uint64_t> set_changed_at_;  // last read sent to or entry removed from a set
   std::array<Row, kRows> rows_{};
   std::optional<Build> build_;
   bool stopped_ = false;
