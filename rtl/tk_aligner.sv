@@ -18,7 +18,7 @@ module tk_aligner
     /* verilator lint_on UNUSEDSIGNAL */
     output logic    [FETCH_WIDTH-1:0] window_credit_o,
 
-    // BLOCKS WRITTEN BY STAGE P, with the carry-in found for each
+    // BLOCKS WRITTEN TO THE INSTRUCTION QUEUE, with the carry-in found for each
     output logic [FETCH_WIDTH-1:0] block_valid_o,
     output seq_t [FETCH_WIDTH-1:0] block_seq_o,
     output logic [FETCH_WIDTH-1:0] block_carry_o,
@@ -85,6 +85,7 @@ module tk_aligner
     va_window_t va_window;
     fault_e     fault;
     seq_t       seq;
+    logic       carry;      // carry-in found at the boundary search
     marked_t    marked;
   } staged_t;
 
@@ -230,6 +231,7 @@ module tk_aligner
             va_window: head[w].va_window,
             fault: head[w].fault,
             seq: head[w].seq,
+            carry: w == 0 ? first_carry : second_carry,
             marked: marked[w]
         };
   end
@@ -400,8 +402,8 @@ module tk_aligner
 
   // BLOCKS WRITTEN
   assign block_valid_o = write;
-  assign block_seq_o = {head[1].seq, head[0].seq};
-  assign block_carry_o = {second_carry, first_carry};
+  assign block_seq_o = {staged[1].seq, staged[0].seq};
+  assign block_carry_o = {staged[1].carry, staged[0].carry};
 
   // ASSERTIONS
   logic [CREDIT_COUNT_W-1:0] credits_held;
