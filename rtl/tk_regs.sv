@@ -269,18 +269,27 @@ module tk_regs
     wait_d       = wait_q;
     resp_valid_d = 1'b0;
     resp_error_d = resp_error_q;
-    resp_rdata_d = resp_rdata_q;
     if (wait_q && resync_valid_i) begin
       wait_d       = 1'b0;
       resp_valid_d = 1'b1;
       resp_error_d = 1'b0;
-      resp_rdata_d = '0;
     end else if (bkpt_write) begin
       wait_d = 1'b1;
     end else if (accept) begin
       resp_valid_d = 1'b1;
       resp_error_d = error;
-      resp_rdata_d = (req_write_i || error) ? '0 : read_data;
+    end
+  end
+
+  // Read data leaves the address decode's error terms out, because an
+  // unmapped address already reads as zero. A breakpoint write clears it at
+  // once rather than at its late response.
+  always_comb begin
+    resp_rdata_d = resp_rdata_q;
+    if (accept) begin
+      resp_rdata_d = req_write_i ? '0 : read_data;
+    end else if (wait_q && resync_valid_i) begin
+      resp_rdata_d = '0;
     end
   end
 
@@ -354,6 +363,7 @@ module tk_regs
   // ASSERTIONS
   `TK_ASSERT(one_outstanding_a, accept |-> !resp_valid_q && !wait_q)
   `TK_ASSERT(response_pulse_a, resp_valid_o |=> !resp_valid_o)
+  `TK_ASSERT(error_reads_zero_a, resp_valid_o && resp_error_o |-> resp_rdata_o == '0)
   `TK_ASSERT(response_follows_request_a, accept && !bkpt_write |=> resp_valid_o)
   `TK_ASSERT(response_after_request_a, resp_valid_o && !$past(wait_q) |-> $past(accept))
   `TK_ASSERT(response_after_resync_a, resp_valid_o && $past(wait_q) |-> $past(resync_valid_i))
