@@ -6,8 +6,8 @@
 # and the wall time.
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_JOBS ?= 2
-FORMAL_TIMEOUT ?= 600
-FORMAL_PROOFS := queue-safe queue-fair write_order-safe fusion-safe fusion-cover
+FORMAL_TIMEOUT ?= 900
+FORMAL_PROOFS := inclusion-safe inclusion-cover fusion-safe write_order-safe queue-safe queue-fair fusion-cover
 FORMAL_SOURCES := $(wildcard dv/formal/fv_*.sv dv/formal/*.sby) $(RTL_SOURCES) rtl/tk_assert.svh
 
 # An option or engine line may belong to one task ("fair: mode prove").
