@@ -52,7 +52,8 @@ held to bounds the harness can count:
    * - micro-op cache counters, STATUS
      - 0 with ``--uoc off``
 
-RTL assertions stay on in every run. Among them, ``inclusion_a`` in
+RTL assertions stay on in every run, and so do the concurrent forms of the
+formal properties (see `Formal proofs`_). Among them, ``inclusion_a`` in
 ``tk_frontend`` checks in every cycle that each valid micro-op cache way
 points at a valid instruction cache way, and for a straddler from another
 line at that line's way too. That no micro-op built from old bytes is
@@ -638,6 +639,260 @@ micro-op cache and the path controller:
    * - the tag written before its data, a victim read by a lookup in
        flight
      - no directed test, only the random runs of ``test-uop-cache``
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys proofs on single units of the front end,
+built from the shipped RTL with smaller parameters: a micro-op cache of 4
+sets by 2 ways (``UC_SETS_P`` 4, ``UC_WAYS_P`` 2), a queue of 12 entries
+(``UQ_ENTRIES`` 12, the least the queue allows) and an FTQ of 4 blocks
+(``FTQ_ENTRIES`` 4, 2 for inclusion), which the harnesses model as a limit
+on the blocks in flight. Each proof is a harness module in ``dv/formal`` that instantiates
+the unit, drives every other input freely within the assumptions listed
+below and checks immediate assertions, since the proofs read the design
+through Yosys's ``read_slang``. The design is read with ``SYNTHESIS``
+defined, and the clock gate cell is modelled as a gate that always passes
+the clock, so a read of a gated bank is not seen by the proofs. The power
+tests above cover the gates. The proofs run two at a time under one time limit
+(``FORMAL_JOBS``, ``FORMAL_TIMEOUT`` in ``dv/formal/formal.mk``), and the
+target fails on any proof that does not pass, times out or is undecided.
+
+Every property is also written as a concurrent assertion in
+``dv/formal/fv_frontend_bind.sv``, which is bound into ``tk_frontend`` in
+every build of the top-level harness, so it runs in all ``test-top`` runs.
+There the specimens are every pair of micro-ops rename takes in turn, every
+run of eliminated nops in front of a pair, and every block with an armed
+address.
+
+Method
+~~~~~~
+
+We follow two references. From "Formal Verification of Macro-op Cache for
+Arm Cortex-A77, and its Successor CPU" we take the colored specimens of its
+sections "Macro-op Cache Ordering Checker", "Macro-op Fusion with Nop
+Elimination: Ordering Check", "Breakpoint Check" and "Coherence Checking
+Between Instr Cache and Macro-op cache", the reduced cache of "Reduce Number
+of Tracked Sets in Caches" and the initial-value abstraction of "IVAs –
+Initial Value Abstractions". From the formal verification
+tutorial "Jumping the Hurdles" we take the specimen values of its section "Specimen
+values", the counter abstraction of "Your own counter abstractions", the
+cut points of "Simplify using Cutpoints (stop-at)", the helper invariants
+of "Other techniques", the sanity covers of "Code review" and the argument
+for a bounded depth of "Confidence (or not) in bounded proofs".
+
+- Colors. Where the harness makes the micro-ops (queue, write order), the
+  micro-op of the first specimen instruction carries 1 in ``imm[1:0]``, that
+  of the second 2, and every other micro-op 0. Where the unit makes them
+  (decoder), the specimens are known by PC.
+- Specimen choice. Which block instance holds a specimen is chosen freely
+  in the cycle U1 takes it, once between flushes, so one proof covers every
+  block. A flush drops the specimens.
+- Initial-value abstraction. The specimen PCs, the pair's register, the
+  armed choice, the tracked instruction cache way and whether that way holds
+  a line at the start are registers with no reset whose next value is their
+  own. Each starts with any value and keeps it, so one proof covers every
+  value. Storage that the RTL does not reset (queue entries, data rows)
+  starts with any contents.
+- Counter abstraction. The FTQ is reduced to a count of blocks in flight
+  (at most ``FTQ_ENTRIES``) and the two paths to FIFOs of sequence numbers.
+  In the fair task of the write order every wait of the environment is a
+  counter with an assumed limit: the queue's room every other cycle, I1
+  allowed at least one cycle in four, an offered I1 slot taken within three
+  offers, a group within a cycle of a block being ready, a block ended
+  within two groups and a group held until taken. The queue's fair task has
+  rename ready in every cycle.
+- Cut points. The inclusion proof frees the outputs of the data banks and
+  packer (``u_data``) and of the reuse filter (``u_filter``), so pins,
+  bank readiness and filter bits take any value.
+- Covers. The decoder and inclusion proofs each have a cover task, which
+  shows that the checked case is reached within the proof's depth.
+- Helper invariants. The queue and write-order proofs assert the units'
+  own bookkeeping (pointers, occupancy, which blocks sit where) beside the
+  properties, which lets k-induction close.
+- Small values. In the inclusion proof, keys, ASIDs and instruction cache
+  set numbers take a few values only (16 windows, 2 ASIDs, 4 sets), and in
+  the decoder proof every PC lies in one 64-byte line, since both units
+  only compare or pass these on.
+
+Properties and results
+~~~~~~~~~~~~~~~~~~~~~~
+
+The times are wall clock, as ``make formal`` printed them with two proofs
+running at once on a machine shared with other jobs. Together they add up
+to 912 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertions
+     - proof
+     - engine
+     - result
+     - time
+   * - ordering of two addresses
+     - ``write_order_a``
+     - ``write_order-safe``
+     - k-induction (smtbmc, yices)
+     - unbounded, induction depth 3
+     - 72 s
+   * -
+     - ``queue_order_a``
+     - ``queue-safe``
+     - k-induction (smtbmc, yices)
+     - unbounded, induction depth 3
+     - 26 s
+   * - ordering across a fused pair with an eliminated nop
+     - ``fused_order_a``, ``fused_count_a``, ``fused_hidden_a``, ``fused_once_a``
+     - ``fusion-safe``
+     - BMC (abc bmc3)
+     - bounded, depth 8
+     - 91 s
+   * -
+     - ``pair_after_first_c``, ``pair_with_first_c`` (covers)
+     - ``fusion-cover``
+     - smtbmc, bitwuzla
+     - reached within depth 8
+     - 17 s
+   * - breakpoint pair, never from the micro-op cache
+     - ``bkpt_never_cached_a``
+     - ``write_order-safe``
+     - k-induction (smtbmc, yices)
+     - unbounded, induction depth 3
+     - (above)
+   * - breakpoint pair, earlier instruction delivered
+     - ``owner_progress_a``, ``owner_progress_uoc_a``, ``queue_bound_a``
+     - ``write_order-safe``, ``queue-fair``
+     - k-induction (smtbmc, yices)
+     - unbounded, induction depth 3 (argued from the two, see below)
+     - (above), 15 s
+   * - inclusion
+     - ``inclusion_hit_a``, ``inclusion_tags_a``
+     - ``inclusion-safe``
+     - BMC (smtbmc, bitwuzla)
+     - bounded, depth 17
+     - 293 s
+   * -
+     - ``evicted_under_entry_c`` (cover)
+     - ``inclusion-cover``
+     - smtbmc, bitwuzla
+     - reached within depth 17
+     - 398 s
+   * - nothing lost or duplicated
+     - ``accepted_written_a``, ``written_once_a``, ``queue_once_a``, ``queue_written_a``
+     - ``write_order-safe``, ``queue-safe``
+     - k-induction (smtbmc, yices)
+     - unbounded, induction depth 3
+     - (above)
+   * - delivery within a bound
+     - ``queue_bound_a`` (5 cycles from the write)
+     - ``queue-fair``
+     - k-induction (smtbmc, yices)
+     - unbounded, induction depth 3
+     - (above)
+
+What each proof covers
+~~~~~~~~~~~~~~~~~~~~~~
+
+- Ordering of two addresses is proved in two parts. ``write_order-safe``
+  covers the path controller (U1 path choice, legacy issue queue, path
+  table and write order) with the FTQ, the micro-op cache tags, I1 and both
+  paths abstracted: two colored specimens are written into the queue in
+  program order whichever paths their blocks take. ``queue-safe`` covers
+  the queue: colored micro-ops leave it in write order. The aligner,
+  decoder, packer and data banks are left out and are assumed to keep each
+  path's own order.
+- The fused pair is proved on the decoder alone. A first instruction, a
+  canonical nop, and a lui/addi pair on one register follow each other in
+  one block. The pair must leave the decoder after the first instruction as
+  one ``LI`` micro-op of length 8 and count 3, the nop and the addi never on
+  their own, and each once. The aligner is abstracted to its slot rules.
+  The write order and queue then keep the pair's place, by the ordering
+  proofs. The proof is bounded to depth 8. The specimen slots can be split
+  over at most three groups, and with no stall the last of them leaves the
+  decoder by step 5. The cover task reaches such a case at step 4. Beyond the
+  depth only stalls are left, and a stall holds the decoder's state.
+- The breakpoint pair covers the write order: the armed specimen's block is
+  legacy-only, as the FTQ marks a block with an armed address, and its
+  micro-op is never written from the micro-op cache (``bkpt_never_cached_a``).
+  That the earlier specimen is eventually delivered is not proved as one
+  property. ``owner_progress_a`` shows that the path holding the oldest
+  unwritten block is never held off by the other path, and ``queue-fair``
+  that a written micro-op reaches rename within 5 cycles. With paths that
+  answer, these two deliver it. A direct bound of 128 cycles from U1 to the
+  queue write (task ``fair`` of ``write_order.sby``, PDR under the counter
+  abstractions above, assuming the safe task's invariants) ran for
+  32 minutes without an answer and is not part of ``make formal``.
+  The FTQ's breakpoint compare is left out.
+- Inclusion covers ``tk_uop_cache`` (tags, build, in-flight table) with the
+  instruction cache reduced to one tracked way and its eviction notices,
+  fence.i and fills driven freely under the rules below. Only the block's
+  own line pointer is checked. The straddler's previous-line pointer is
+  left free, so its half of inclusion rests on ``inclusion_a`` in
+  simulation. The proof is bounded to depth 17, and an entry on the
+  tracked way can first be valid at step 15 (the cover task reaches an
+  eviction notice under such an entry there), so it covers the first two
+  cycles of an entry's life only. Each further step took several minutes.
+- Nothing lost or duplicated: a group the write order accepts is written in
+  the same cycle, each specimen is written once, and the queue gives each
+  written specimen to rename exactly once. Loss inside a path (aligner,
+  decoder, packer) is left out.
+- Delivery within a bound: with rename ready in every cycle, the queue gives
+  a written micro-op to rename within 5 cycles (``queue-fair``).
+
+Assumptions
+~~~~~~~~~~~
+
+Each rule comes from doc/interface.rst or doc/microarchitecture.rst.
+
+- Everywhere: reset in the first cycle only. No valid input during reset.
+- Queue: writes contiguous from slot 0. The first specimen is written no
+  later than the second (in an earlier cycle or slot), each once between
+  flushes. Fair task: rename always ready.
+- Write order: U1 sees consecutive sequence numbers and never a block
+  ``FTQ_ENTRIES`` or more past the oldest unwritten one. After a flush the
+  next number is at most ``FTQ_ENTRIES`` ahead and the first block is not
+  sequential. I1 takes contiguously from slot 0 and only what is offered.
+  Each path answers its blocks in order, a group holds at most two blocks
+  of consecutive numbers, and a block never ends before its specimen
+  micro-op. The armed specimen's block is legacy-only. The write order's
+  room and the build slot request are free.
+- Decoder: the aligner's slot rules (contiguous, held while not taken,
+  consecutive blocks, a pair whole in one group and one block with clean
+  halves, the fifth slot only for a pair's second half). Every slot's PC
+  lies in the specimens' 64-byte line, and other instructions are drawn from
+  representatives (both canonical nops, ``add``, an illegal word, and
+  lui/addi pairs).
+- Micro-op cache: U1 sends hits ahead of legacy blocks in sequence order,
+  reads only hits with room, grants the build slot only on request and in a
+  cycle without blocks, and keeps at most ``FTQ_ENTRIES`` legacy blocks in
+  flight. A window leaves the instruction cache at least 3 cycles after U1
+  and the decoder's group for its block at least 3 cycles after that, one
+  block per group. A notice names at least one way. The tracked way is
+  filled only when empty, and a window names it only when it held its line
+  in that cycle or the one before, or is being filled. Keys use 16 windows
+  and 2 ASIDs, and pointers 4 instruction cache sets. ``FTQ_ENTRIES`` is 2
+  here.
+
+Internal names
+~~~~~~~~~~~~~~
+
+The harnesses connect to unit ports, and read these registers for the
+helper invariants and one inclusion check. They must be checked again when
+the units change.
+
+- ``tk_uop_queue``: ``head_q``, ``tail_q``, ``occupancy_q``, ``space_q``,
+  ``present_q``, ``entry_q``, ``window_q``.
+- ``tk_path_ctrl``: ``next_seq_q``, ``path_q``, ``legacy_valid_q``,
+  ``legacy_entry_q``.
+- ``tk_uop_cache``: ``u_tags.valid_q``, ``u_tags.entry_q[set][way].ptr``,
+  and the instances ``u_data`` and ``u_filter`` whose outputs are cut.
+- ``tk_frontend`` (bound checker): ``flush``, ``ftq_pending``,
+  ``read_valid``, ``present``, ``lookup_info``, ``bkpt``, ``slot_valid``,
+  ``slot``, ``slot_ready``, ``dec_valid``, ``dec_uop``, ``dec_ready``,
+  ``pack_valid``, ``pack_uop_valid``, ``pack_uop``, ``pack_ready``,
+  ``wr_valid``, ``wr_uop`` and ``u_icache.u_state.valid_q``.
 
 Cases not covered yet
 ---------------------

@@ -73,6 +73,7 @@ make test SEED=11     # reference model, aligner and micro-op cache testbenches,
 make lint             # Verilator -Wall and slang
 make elab             # synthesis lint: no latches, loops, undriven or multiply driven nets
 make model            # protocol models (outside CI)
+make formal           # SymbiYosys proofs on the queue, write order, decoder and micro-op cache
 make synth            # synthesis at the slow corner, with a timing and area summary
 build/tk_harness --elf sw/loops/crc32.elf --commits build/sw/crc32.commits --uoc on \
   --mispredict 0.05 --l2-latency 24 --rename-stall 0.3 --seed 11
@@ -170,6 +171,27 @@ lint` and `make elab` pass. `make model` checks the two protocol models
 (1,677,030 and 811,861 states, both under a minute), and was not rerun this
 time because neither model changed. The mutant results are in
 [dv/mutants/README.rst](dv/mutants/README.rst).
+
+### Formal proofs
+
+`make formal` runs SymbiYosys proofs on the queue, the write order, the
+decoder and a micro-op cache of 4 sets by 2 ways, with colored specimen
+instructions. The properties, their engines, what each proof covers and
+its assumptions are in doc/test_plan.rst ("Formal proofs"). Every figure
+below was printed by `make formal`, two proofs at a time.
+
+| property | proof | result | time |
+|---|---|---|---|
+| ordering of two addresses | `write_order-safe`, `queue-safe` | unbounded (k-induction) | 72 s, 26 s |
+| fused pair with an eliminated nop | `fusion-safe` | bounded, depth 8 | 91 s |
+| breakpoint pair: never from the cache | `write_order-safe` | unbounded (k-induction) | (above) |
+| breakpoint pair: earlier one delivered | `write_order-safe`, `queue-fair` | argued from two unbounded proofs | (above), 15 s |
+| inclusion | `inclusion-safe` | bounded, depth 17 | 293 s |
+| nothing lost or duplicated | `write_order-safe`, `queue-safe` | unbounded (k-induction) | (above) |
+| delivery within a bound | `queue-fair` | unbounded (k-induction) | (above) |
+
+The same properties run as concurrent assertions, bound into the front end,
+in every `test-top` run, and `make test-top` passed all 134 runs with them.
 
 ### Synthesis
 
@@ -291,6 +313,18 @@ within the clock everywhere else.
   In a decode-bound loop that crosses a line (`pair_straddle`'s plain loop)
   the pair then forms 0 to 3 times per run. The loop's rate does not depend
   on it, and the test reaches the pair through a redirect.
-- `make coverage`, `make formal` and `make pnr` are not built yet and fail
-  when run.
+- `make coverage` and `make pnr` are not built yet and fail when run.
+- Two of the formal proofs are bounded. Inclusion holds to depth 17, and
+  the first entry on the tracked instruction cache way can be valid at step
+  15, so the proof covers only two cycles of entries (its cover task
+  reaches an eviction under such an entry at step 15). The fused pair holds
+  to depth 8. Deeper runs took too long for the proof budget.
+- Eventual delivery of the earlier breakpoint specimen is argued from
+  two proved properties (no deadlock between the paths, and the queue's
+  bound), not proved as one. The direct bound from U1 to the queue write
+  did not finish under PDR (doc/test_plan.rst, "Formal proofs").
+- Inclusion is proved for a block's own line only. The straddler's
+  previous-line pointer is left free in that proof and is checked by
+  `inclusion_a` in simulation. The concurrent forms of the proofs run in
+  every `test-top` run, but how often each one fires was not measured.
 - Counter wrap-around is not tested.
