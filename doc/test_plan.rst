@@ -359,6 +359,10 @@ rather than guess. We use this in two places:
   old tags leave.
 - When a read pins the ways of the entry that a build replaces, the build
   may wait for the read. The model gives it up to 400 cycles.
+- A finished build may hold its slot request while a lookup or an
+  invalidation changes its set, or while reads pin ways of its set, because
+  the tags plan it again. The model allows eight cycles from the last of
+  these before it fails the run.
 - A carry-in build inherits the mark of the block before it. A block
   behind a cached block is also marked by the line its handed-over
   halfword came from, so the build after it may be dropped by a notice on

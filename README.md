@@ -159,13 +159,17 @@ timer saturated in the longest).
 | worst U1 to I1, cycles (bound 4) | 1 | 2 | 3 | 4 |
 
 `make test SEED=11` runs the reference model's self-check, the aligner
-testbench (40 tests), the micro-op cache testbench (44 tests at 32x8, 8x4,
-64x8 and 4x2 sets by ways, and nine pinned runs at seeds that once failed)
-and 134 top-level runs, which include seven parameter builds (micro-op cache
-8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue 24), sixteen tests of the
-two-block legacy path and ten `mix-` runs of the kernels with other L2
-latencies, misprediction rates, rename stalls and snoop rates. On the final
-tree every test and run passes, and `KNOWN_FAILING_RUNS` is empty. `make
+testbench (40 tests), the micro-op cache testbench (55 tests at 32x8 and
+64x8 sets by ways and 54 at 8x4 and 4x2, and nine pinned runs at seeds that
+once failed) and 145 top-level runs, which include seven parameter builds
+(micro-op cache 8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue 24), sixteen
+tests of the two-block legacy path, eleven tests of prefix hits,
+replacement and the line buffer, and ten `mix-` runs of the kernels with
+other L2 latencies, misprediction rates, rename stalls and snoop rates.
+After the prefix tests were added, `make test-uop-cache` and the harness
+runs were run again on this tree: the tests listed as known issues fail and
+every other test and run passes. The parameter builds, the aligner
+testbench and the model self-check were not run again. `make
 lint` and `make elab` pass. `make model` checks the two protocol models
 (1,677,030 and 811,861 states, both under a minute), and was not rerun this
 time because neither model changed. The mutant results are in
