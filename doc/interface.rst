@@ -771,7 +771,8 @@ Collisions
      - every buffered line is removed with the flash clear
    * - the check at the aligner and a build in its write slot
      - the order is free; a block checked before the new tags are valid
-       may be captured, and the check before allocation then drops it
+       may be captured, and the check before allocation then drops it when
+       the new entry serves it or ends later
 
 Registers
 ---------
@@ -977,8 +978,9 @@ below, not the path of each block.
 - The build's key is compared with the set's tags and its ways are planned
   over the two cycles before its write slot. A set that an invalidation or a
   lookup changes meanwhile holds the slot request until a new plan is made.
-  In its write slot the build drops a block that an entry now serves, or
-  allocates and writes the data row. The tag becomes valid in a later cycle, and an invalidation that
+  In its write slot the build drops a block that an entry now serves or
+  whose key matches an entry that ends later, or allocates and writes the
+  data row. The tag becomes valid in a later cycle, and an invalidation that
   hits the build's pointers or ASID in that cycle cancels the tag write. The
   victim is never a way that a lookup in flight still reads.
 - A redirect or resync aborts a build only when its block is incomplete. A
