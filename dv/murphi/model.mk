@@ -1,5 +1,5 @@
 MURPHI_SRC_DIR     ?= dv/murphi
-MURPHI_BUILD_DIR   ?= build/murphi
+MURPHI_BUILD_DIR   ?= $(BUILD)/murphi
 RUMUR              ?= rumur
 MURPHI_RUMUR_FLAGS ?= --colour off
 MURPHI_CC          ?= gcc
