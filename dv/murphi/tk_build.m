@@ -14,6 +14,11 @@ const
   FENCE_BUDGET:    1;
   REMAP_BUDGET:    1;  -- page table changes, each seen as its sfence.vma
   REDIRECT_BUDGET: 1;  -- translation start state, besides the one after sfence.vma
+  OTHER_BUILD_BUDGET: 1;  -- ownership start state, builds of another block of the tracked key
+
+  -- The short block's end is not a cut of the long block. With a cut the
+  -- short block is served and kept out of the build in the same places.
+  SHORT_IS_CUT: false;
 
   -- planted faults, 0 is the design
   FAULT_NONE:            0;
@@ -27,6 +32,11 @@ const
   FAULT_VICTIM_LOOKUP:   8;  -- the victim may be a way a lookup in flight reads
   FAULT_R1_NO_DEDUP:     9;  -- no key compare before allocation
   FAULT_SFENCE_HOLD:    10;  -- stopped builds are held for the redirect, not dropped
+  FAULT_OLD_TAGS_KEPT:  11;  -- a replacing build leaves the shorter entry valid
+  FAULT_REPLACE_PINNED: 12;  -- the replaced entry's way is free even while a read pins it
+  FAULT_BUFFER_KEPT:    13;  -- a row write leaves the line buffer's copy of the row
+  FAULT_SERVED_ONLY:    14;  -- the write slot drops only a served block
+  FAULT_ROW_IN_SLOT:    15;  -- the data row is written in the slot, with the tags
   FAULT: 0;
 
 type
@@ -42,12 +52,13 @@ type
     version: Version;
   end;
 
-  -- tag plus the state of its data row
+  -- tag plus the state of its data row, keyed without its end
   UopEntry: record
     valid:         boolean;
     asid:          Asid;
     line:          Line;
     straddle:      boolean;
+    long:          boolean;  -- ends at the later of the two block ends
     pointer:       Way;
     prev_pointer:  Way;
     version:       Version;
@@ -69,7 +80,8 @@ type
     ST_D2,
     ST_COLLECT,  -- build buffer holds the first decode group
     ST_READY,    -- build buffer complete, waits for its write slot
-    ST_WRITE     -- way allocated and data row written, tag not yet valid
+    ST_TAGS,     -- tags written and the old ones gone, data row not yet written
+    ST_WRITE     -- data row written, tag not yet valid
   };
 
   Block: record
@@ -77,6 +89,7 @@ type
     asid:         Asid;
     line:         Line;
     straddle:     boolean;
+    long:         boolean;
     translation:  Version;
     pointer:      Way;
     version:      Version;
@@ -96,13 +109,24 @@ type
     poisoned:     boolean;
   end;
 
+  -- A queued read pins its way until the line is read. A bank read fills the
+  -- line buffer one cycle later.
+  LookupPhase: enum { LOOKUP_IDLE, LOOKUP_QUEUED, LOOKUP_LANDING };
+
   Lookup: record
-    valid:     boolean;
-    way:       UopWay;
-    clobbered: boolean;
+    phase:       LookupPhase;
+    way:         UopWay;
+    row_written: boolean;  -- a build wrote the row since the read was queued
   end;
 
+  -- line buffer copy of each row
+  BufferCopy: enum { BUFFER_EMPTY, BUFFER_CURRENT, BUFFER_STALE };
+
+  -- fixed by the start state
+  TraceKind: enum { TRACE_COHERENCE, TRACE_TRANSLATION, TRACE_OWNERSHIP };
+
 var
+  trace_kind:    TraceKind;
   memory:        array [Line] of Version;
   translation:   array [Asid] of Version;
 
@@ -111,6 +135,7 @@ var
   block:         Block;
   fill:          Fill;
   lookup:        Lookup;
+  line_buffer:   array [UopWay] of BufferCopy;
   build_stopped: boolean;
 
   writes_left:    0..WRITE_BUDGET;
@@ -118,6 +143,7 @@ var
   fences_left:    0..FENCE_BUDGET;
   remaps_left:    0..REMAP_BUDGET;
   redirects_left: 0..REDIRECT_BUDGET;
+  other_builds_left: 0..OTHER_BUILD_BUDGET;
 
 -- HELPERS
 
@@ -149,7 +175,7 @@ begin
 end;
 
 -- stage order
-function depth(s: Stage): 0..11;
+function depth(s: Stage): 0..12;
 begin
   switch s
   case ST_NONE:    return 0;
@@ -163,7 +189,8 @@ begin
   case ST_D2:      return 8;
   case ST_COLLECT: return 9;
   case ST_READY:   return 10;
-  case ST_WRITE:   return 11;
+  case ST_TAGS:    return 11;
+  case ST_WRITE:   return 12;
   end;
   return 0;
 end;
@@ -181,7 +208,7 @@ end;
 
 function in_build_buffer(): boolean;
 begin
-  return block.stage = ST_COLLECT | block.stage = ST_READY | block.stage = ST_WRITE;
+  return depth(block.stage) >= depth(ST_COLLECT);
 end;
 
 function carries_pointer(): boolean;
@@ -205,6 +232,7 @@ begin
   undefine uoc[u].asid;
   undefine uoc[u].line;
   undefine uoc[u].straddle;
+  undefine uoc[u].long;
   undefine uoc[u].pointer;
   undefine uoc[u].prev_pointer;
   undefine uoc[u].version;
@@ -225,16 +253,73 @@ begin
   if block.stage = ST_FILL then
     fill.for_block := false;
   end;
+  if block.stage = ST_TAGS | block.stage = ST_WRITE then
+    if !uoc[block.uop_way].valid then
+      clear_uop(block.uop_way);
+    end;
+  end;
   block.stage := ST_NONE;
   undefine block.asid;
   undefine block.line;
   undefine block.straddle;
+  undefine block.long;
   undefine block.translation;
   undefine block.pointer;
   undefine block.version;
   undefine block.prev_pointer;
   undefine block.prev_version;
   undefine block.uop_way;
+end;
+
+-- KEYS AND SERVED BLOCKS
+
+function same_key(u: UopWay): boolean;
+begin
+  return uoc[u].valid & uoc[u].asid = block.asid & uoc[u].line = block.line
+         & uoc[u].straddle = block.straddle;
+end;
+
+function serves(u: UopWay): boolean;
+begin
+  return same_key(u) & (uoc[u].long = block.long | (uoc[u].long & SHORT_IS_CUT));
+end;
+
+-- Entries with the block's key that do not end earlier keep it out of the
+-- build, served or not.
+function kept_out(u: UopWay): boolean;
+begin
+  return same_key(u) & (uoc[u].long | !block.long);
+end;
+
+function replaced(u: UopWay): boolean;
+begin
+  return same_key(u) & !uoc[u].long & block.long;
+end;
+
+function pinned(u: UopWay): boolean;
+begin
+  return lookup.phase = LOOKUP_QUEUED & lookup.way = u;
+end;
+
+function read_by_lookup(u: UopWay): boolean;
+begin
+  return lookup.phase != LOOKUP_IDLE & lookup.way = u;
+end;
+
+-- A row write clears the buffered copy of the row in its own cycle.
+procedure write_row(u: UopWay);
+begin
+  uoc[u].written := true;
+  if line_buffer[u] != BUFFER_EMPTY then
+    if FAULT = FAULT_BUFFER_KEPT then
+      line_buffer[u] := BUFFER_STALE;
+    else
+      line_buffer[u] := BUFFER_EMPTY;
+    end;
+  end;
+  if read_by_lookup(u) then
+    lookup.row_written := true;
+  end;
 end;
 
 -- A marked block can no longer reach the micro-op cache, so the model drops it.
@@ -336,7 +421,14 @@ begin
       fill.poisoned := false;
     end;
   case ST_P:
-    if go then block.stage := ST_X; end;
+    -- check at the aligner
+    if go then
+      if exists u: UopWay do kept_out(u) endexists then
+        drop_block();
+      else
+        block.stage := ST_X;
+      end;
+    end;
   case ST_X:
     if go then block.stage := ST_D1; end;
   case ST_D1:
@@ -351,21 +443,55 @@ begin
         block.stage := ST_READY;
       end;
     end;
+  case ST_TAGS:
+    write_row(block.uop_way);
+    block.stage := ST_WRITE;
   case ST_WRITE:
     uoc[block.uop_way].valid := true;
-    uoc[block.uop_way].written := true;
     drop_block();
   else
   end;
 end;
 
-procedure end_lookup_if(done: boolean);
+function owned_by_build(u: UopWay): boolean;
 begin
-  if done & lookup.valid then
-    assert !lookup.clobbered "lookup in flight read a row rewritten by a build";
-    lookup.valid := false;
-    undefine lookup.way;
-    undefine lookup.clobbered;
+  return (block.stage = ST_TAGS | block.stage = ST_WRITE) & block.uop_way = u;
+end;
+
+procedure end_lookup();
+begin
+  lookup.phase := LOOKUP_IDLE;
+  undefine lookup.way;
+  undefine lookup.row_written;
+end;
+
+-- A fill read last cycle lands in the line buffer. A queued read takes the
+-- buffered copy of its row or reads the bank when read is set.
+procedure step_lookup(read: boolean);
+begin
+  if lookup.phase = LOOKUP_LANDING then
+    if lookup.row_written then
+      line_buffer[lookup.way] := BUFFER_STALE;
+    else
+      line_buffer[lookup.way] := BUFFER_CURRENT;
+    end;
+    end_lookup();
+  elsif lookup.phase = LOOKUP_QUEUED & read then
+    assert !lookup.row_written "lookup in flight read a row rewritten by a build";
+    if line_buffer[lookup.way] = BUFFER_EMPTY then
+      lookup.phase := LOOKUP_LANDING;
+    else
+      end_lookup();
+    end;
+  end;
+
+  -- Nothing reads a row with no valid entry before a build writes it, and the
+  -- write clears the copy, so the model forgets such a copy at once.
+  for u: UopWay do
+    if line_buffer[u] = BUFFER_CURRENT & !uoc[u].valid & !owned_by_build(u)
+       & !read_by_lookup(u) then
+      line_buffer[u] := BUFFER_EMPTY;
+    end;
   end;
 end;
 
@@ -393,20 +519,23 @@ begin
   undefine fill.version;
   undefine fill.for_block;
   undefine fill.poisoned;
-  lookup.valid := false;
-  undefine lookup.way;
-  undefine lookup.clobbered;
+  end_lookup();
+  for u: UopWay do
+    line_buffer[u] := BUFFER_EMPTY;
+  end;
   build_stopped := false;
   writes_left := 0;
   upsets_left := 0;
   fences_left := 0;
   remaps_left := 0;
   redirects_left := 0;
+  other_builds_left := 0;
 end;
 
 startstate "coherence: snoop, parity, refill, fence.i"
 begin
   reset_all();
+  trace_kind := TRACE_COHERENCE;
   writes_left := WRITE_BUDGET;
   upsets_left := UPSET_BUDGET;
   fences_left := FENCE_BUDGET;
@@ -415,38 +544,50 @@ end;
 startstate "translation: page table change, sfence.vma, redirect"
 begin
   reset_all();
+  trace_kind := TRACE_TRANSLATION;
   remaps_left := REMAP_BUDGET;
   redirects_left := REDIRECT_BUDGET;
+end;
+
+startstate "ownership: another build of the tracked key"
+begin
+  reset_all();
+  trace_kind := TRACE_OWNERSHIP;
+  other_builds_left := OTHER_BUILD_BUDGET;
 end;
 
 -- CYCLES
 -- Each rule is one clock cycle with at most one event. The I2 read comes first
 -- and the advance last.
 
-ruleset go: boolean; lookup_done: boolean do
+ruleset go: boolean; lookup_step: boolean do
 
   rule "cycle"
-    (go | go_matters()) & (!lookup_done | lookup.valid)
+    (go | go_matters()) & (!lookup_step | lookup.phase = LOOKUP_QUEUED)
   ==>
   begin
     read_at_i2();
     advance(go, true);
-    end_lookup_if(lookup_done);
+    step_lookup(lookup_step);
   end;
 
   -- PREDICTOR AND TRANSLATION
 
-  ruleset asid: Asid; line: Line; straddle: boolean do
+  ruleset asid: Asid; line: Line; straddle: boolean; long: boolean do
+    -- Translation traces keep one end and ownership traces no straddler.
     rule "cycle, block enters FTQ"
       block.stage = ST_NONE
-    & (go | go_matters()) & (!lookup_done | lookup.valid)
+    & (!long | trace_kind != TRACE_TRANSLATION)
+    & (!straddle | trace_kind != TRACE_OWNERSHIP)
+    & (go | go_matters()) & (!lookup_step | lookup.phase = LOOKUP_QUEUED)
     ==>
     begin
-      end_lookup_if(lookup_done);
+      step_lookup(lookup_step);
       block.stage := ST_FTQ;
       block.asid := asid;
       block.line := line;
       block.straddle := straddle;
+      block.long := long;
       block.translation := translation[asid];
     end;
   end;
@@ -456,15 +597,15 @@ ruleset go: boolean; lookup_done: boolean do
   ruleset u: UopWay do
     -- Only a lookup in flight at a write slot can meet the build.
     rule "cycle, U1 hit starts a lookup"
-      uoc[u].valid & !lookup.valid & block.stage = ST_READY
-    & (go | go_matters()) & (!lookup_done | lookup.valid)
+      uoc[u].valid & lookup.phase = LOOKUP_IDLE & block.stage = ST_READY
+    & (go | go_matters()) & !lookup_step
     ==>
     begin
       read_at_i2();
       advance(go, true);
-      lookup.valid := true;
+      lookup.phase := LOOKUP_QUEUED;
       lookup.way := u;
-      lookup.clobbered := false;
+      lookup.row_written := false;
     end;
   end;
 
@@ -473,7 +614,7 @@ ruleset go: boolean; lookup_done: boolean do
   ruleset line: Line do
     rule "cycle, another block misses"
       fill.state = FILL_IDLE & !line_present(line)
-    & (go | go_matters()) & (!lookup_done | lookup.valid)
+    & (go | go_matters()) & (!lookup_step | lookup.phase = LOOKUP_QUEUED)
     ==>
     begin
       read_at_i2();
@@ -482,7 +623,7 @@ ruleset go: boolean; lookup_done: boolean do
       fill.for_block := false;
       fill.poisoned := false;
       advance(go, true);
-      end_lookup_if(lookup_done);
+      step_lookup(lookup_step);
     end;
   end;
 
@@ -491,7 +632,7 @@ ruleset go: boolean; lookup_done: boolean do
     rule "cycle, fill data written"
       fill.state = FILL_REQUEST
     & (fill.poisoned | !line_present(fill.line))
-    & (go | go_matters()) & (!lookup_done | lookup.valid)
+    & (go | go_matters()) & (!lookup_step | lookup.phase = LOOKUP_QUEUED)
     ==>
     begin
       read_at_i2();
@@ -502,14 +643,14 @@ ruleset go: boolean; lookup_done: boolean do
       end;
       fill.state := FILL_DATA;
       advance(go, false);
-      end_lookup_if(lookup_done);
+      step_lookup(lookup_step);
     end;
   end;
 
   ruleset failed: boolean do
     rule "cycle, fill tag written"
       fill.state = FILL_DATA & (!failed | upsets_left > 0)
-    & (go | go_matters()) & (!lookup_done | lookup.valid)
+    & (go | go_matters()) & (!lookup_step | lookup.phase = LOOKUP_QUEUED)
     ==>
     begin
       read_at_i2();
@@ -547,7 +688,7 @@ ruleset go: boolean; lookup_done: boolean do
         undefine fill.for_block;
         undefine fill.poisoned;
       end;
-      end_lookup_if(lookup_done);
+      step_lookup(lookup_step);
     end;
   end;
 
@@ -556,14 +697,14 @@ ruleset go: boolean; lookup_done: boolean do
   ruleset w: Way do
     rule "cycle, data parity error invalidates a way"
       upsets_left > 0 & icache[w].valid
-    & (go | go_matters()) & (!lookup_done | lookup.valid)
+    & (go | go_matters()) & (!lookup_step | lookup.phase = LOOKUP_QUEUED)
     ==>
     begin
       read_at_i2();
       upsets_left := upsets_left - 1;
       invalidate_way(w);
       advance(go, true);
-      end_lookup_if(lookup_done);
+      step_lookup(lookup_step);
     end;
   end;
 
@@ -574,7 +715,7 @@ ruleset go: boolean; lookup_done: boolean do
   ruleset line: Line do
     rule "cycle, snoop with ack"
       writes_left > 0 & memory[line] < MAX_VERSION
-    & (go | go_matters()) & (!lookup_done | lookup.valid)
+    & (go | go_matters()) & (!lookup_step | lookup.phase = LOOKUP_QUEUED)
     ==>
     begin
       read_at_i2();
@@ -596,7 +737,7 @@ ruleset go: boolean; lookup_done: boolean do
         end;
       end;
       advance(go, true);
-      end_lookup_if(lookup_done);
+      step_lookup(lookup_step);
     end;
   end;
 
@@ -606,7 +747,7 @@ ruleset go: boolean; lookup_done: boolean do
   ruleset asid: Asid; all: boolean do
     rule "cycle, sfence.vma with ack"
       remaps_left > 0 & translation[asid] < MAX_VERSION
-    & (go | go_matters()) & (!lookup_done | lookup.valid)
+    & (go | go_matters()) & (!lookup_step | lookup.phase = LOOKUP_QUEUED)
     ==>
     begin
       read_at_i2();
@@ -633,7 +774,7 @@ ruleset go: boolean; lookup_done: boolean do
         end;
       end;
       advance(go, true);
-      end_lookup_if(lookup_done);
+      step_lookup(lookup_step);
     end;
   end;
 
@@ -641,7 +782,7 @@ ruleset go: boolean; lookup_done: boolean do
 
   rule "cycle, fence.i"
     fences_left > 0
-  & (go | go_matters()) & (!lookup_done | lookup.valid)
+  & (go | go_matters()) & (!lookup_step | lookup.phase = LOOKUP_QUEUED)
   ==>
   begin
     read_at_i2();
@@ -651,18 +792,19 @@ ruleset go: boolean; lookup_done: boolean do
     end;
     for u: UopWay do
       clear_uop(u);
+      line_buffer[u] := BUFFER_EMPTY;
     end;
     if fill.state != FILL_IDLE then
       fill.poisoned := true;
     end;
     drop_block();
-    end_lookup_if(lookup_done);
+    step_lookup(lookup_step);
   end;
 
   -- redirect, always available after sfence.vma
   rule "cycle, redirect"
     (redirects_left > 0 | build_stopped)
-  & (go | go_matters()) & (!lookup_done | lookup.valid)
+  & (go | go_matters()) & (!lookup_step | lookup.phase = LOOKUP_QUEUED)
   ==>
   begin
     read_at_i2();
@@ -672,45 +814,64 @@ ruleset go: boolean; lookup_done: boolean do
     flush_block();
     build_stopped := false;
     advance(go, true);
-    end_lookup_if(lookup_done);
+    step_lookup(lookup_step);
   end;
 
 end;
 
 -- BUILD WRITE SLOT
--- U1 is held for this cycle, so no lookup starts.
+-- U1 is held for this cycle and the victims are hidden in the next, so no
+-- lookup starts. The slot and the tag write are one step.
 
-ruleset victim: UopWay; lookup_done: boolean do
+function victim_allowed(victim: UopWay): boolean;
+begin
+  if !pinned(victim) | FAULT = FAULT_VICTIM_LOOKUP then
+    return true;
+  end;
+  return FAULT = FAULT_REPLACE_PINNED & replaced(victim);
+end;
+
+ruleset victim: UopWay; lookup_step: boolean do
   rule "cycle, build buffer write slot"
     block.stage = ST_READY
   & !build_stopped
-  & (FAULT = FAULT_VICTIM_LOOKUP | !(lookup.valid & lookup.way = victim))
-  & (!lookup_done | lookup.valid)
+  & victim_allowed(victim)
+  & (!lookup_step | lookup.phase = LOOKUP_QUEUED)
   ==>
-  var duplicate: boolean;
+  var drop: boolean;
   begin
-    duplicate := false;
+    -- check before allocation
+    drop := false;
     for u: UopWay do
-      if uoc[u].valid then
-        if uoc[u].asid = block.asid & uoc[u].line = block.line
-           & uoc[u].straddle = block.straddle then
-          duplicate := true;
+      if FAULT = FAULT_SERVED_ONLY then
+        if serves(u) then
+          drop := true;
         end;
+      elsif kept_out(u) then
+        drop := true;
       end;
     end;
+    if FAULT = FAULT_R1_NO_DEDUP then
+      drop := false;
+    end;
 
-    if duplicate & FAULT != FAULT_R1_NO_DEDUP then
+    if drop then
       drop_block();
     else
-      if lookup.valid then
-        if lookup.way = victim then
-          lookup.clobbered := true;
+      -- old tags leave with the new tag write
+      if FAULT != FAULT_R1_NO_DEDUP & FAULT != FAULT_OLD_TAGS_KEPT then
+        for u: UopWay do
+          if replaced(u) then
+            clear_uop(u);
+          end;
         end;
       end;
+
       clear_uop(victim);
       uoc[victim].asid := block.asid;
       uoc[victim].line := block.line;
       uoc[victim].straddle := block.straddle;
+      uoc[victim].long := block.long;
       uoc[victim].pointer := block.pointer;
       uoc[victim].version := block.version;
       if block.straddle then
@@ -718,14 +879,63 @@ ruleset victim: UopWay; lookup_done: boolean do
         uoc[victim].prev_version := block.prev_version;
       end;
       uoc[victim].translation := block.translation;
+      uoc[victim].written := false;
       if FAULT = FAULT_TAG_FIRST then
         uoc[victim].valid := true;
-        uoc[victim].written := false;
       end;
       block.uop_way := victim;
-      block.stage := ST_WRITE;
+      block.stage := ST_TAGS;
+      if FAULT = FAULT_ROW_IN_SLOT then
+        write_row(victim);
+        block.stage := ST_WRITE;
+      end;
     end;
-    end_lookup_if(lookup_done);
+    step_lookup(lookup_step);
+  end;
+end;
+
+-- OTHER BUILD
+-- Another block of the tracked key, checked at the aligner before it, builds
+-- while the tracked block is between the aligner and the build buffer. Its
+-- slot, tag write, row write and commit are folded into one cycle, so its
+-- victim is neither pinned nor landing in the line buffer.
+
+ruleset long: boolean; victim: UopWay; go: boolean; lookup_step: boolean do
+  rule "cycle, another build commits"
+    other_builds_left > 0
+  & depth(block.stage) >= depth(ST_P) & depth(block.stage) <= depth(ST_D2)
+  & !build_stopped
+  & line_present(block.line)
+  & (!block.straddle | line_present(previous_line(block.line)))
+  & !read_by_lookup(victim)
+  & !(exists u: UopWay do same_key(u) & (uoc[u].long | !long) endexists)
+  & (go | go_matters()) & (!lookup_step | lookup.phase = LOOKUP_QUEUED)
+  ==>
+  begin
+    other_builds_left := other_builds_left - 1;
+    for u: UopWay do
+      if same_key(u) & !uoc[u].long & long then
+        clear_uop(u);
+      end;
+    end;
+
+    clear_uop(victim);
+    uoc[victim].asid := block.asid;
+    uoc[victim].line := block.line;
+    uoc[victim].straddle := block.straddle;
+    uoc[victim].long := long;
+    uoc[victim].pointer := way_of(block.line);
+    uoc[victim].version := icache[uoc[victim].pointer].version;
+    if block.straddle then
+      uoc[victim].prev_pointer := way_of(previous_line(block.line));
+      uoc[victim].prev_version := icache[uoc[victim].prev_pointer].version;
+    end;
+    uoc[victim].translation := translation[block.asid];
+    write_row(victim);
+    uoc[victim].valid := true;
+
+    advance(go, true);
+    step_lookup(lookup_step);
   end;
 end;
 
@@ -772,7 +982,14 @@ invariant "one entry per key"
   endforall endforall;
 
 invariant "allocated way is owned by the build alone"
-  block.stage = ST_WRITE -> !uoc[block.uop_way].valid | FAULT = FAULT_TAG_FIRST;
+  (block.stage = ST_TAGS | block.stage = ST_WRITE)
+    -> (!uoc[block.uop_way].valid | FAULT = FAULT_TAG_FIRST);
+
+-- line buffer
+invariant "no buffered line older than its row"
+  forall u: UopWay do
+    line_buffer[u] != BUFFER_STALE
+  endforall;
 
 -- reachability
 cover "straddler entry valid"
@@ -784,7 +1001,27 @@ cover "entries of both ASIDs valid"
   endexists endexists;
 
 cover "lookup in flight while the build waits for its slot"
-  block.stage = ST_READY & lookup.valid;
+  block.stage = ST_READY & lookup.phase = LOOKUP_QUEUED;
+
+cover "longer entry valid beside another key"
+  exists x: UopWay do exists y: UopWay do
+    uoc[x].valid & uoc[y].valid & uoc[x].long & !uoc[y].long
+  endexists endexists;
+
+cover "replacing build with a read in flight on the entry it replaced"
+  depth(block.stage) >= depth(ST_TAGS) & block.long
+  & lookup.phase = LOOKUP_QUEUED & lookup.way != block.uop_way
+  & !uoc[lookup.way].valid;
+
+cover "write slot in the cycle a buffer fill lands"
+  block.stage = ST_READY & lookup.phase = LOOKUP_LANDING;
+
+cover "buffered copy of the row a build writes"
+  block.stage = ST_TAGS & line_buffer[block.uop_way] = BUFFER_CURRENT;
+
+cover "short block past the aligner while a longer entry with no cut is valid"
+  in_build_buffer() & !block.long
+  & exists u: UopWay do same_key(u) & uoc[u].long endexists;
 
 cover "block in the build buffer while builds are stopped"
   in_build_buffer() & build_stopped;
