@@ -8,7 +8,10 @@ is written. ``dv/murphi/tk_messages.m`` models the messages between the three
 (miss, fill, snoop, ack, eviction notice, fence.i, reset).
 ``dv/murphi/tk_build.m`` models the legacy build pipeline cycle by cycle,
 from the FTQ through I2, where a block reads the icache state, to the cycle
-in which the build buffer sets a micro-op cache tag valid.
+in which the build buffer sets a micro-op cache tag valid. It also holds the
+micro-op cache's own rules for blocks of one start that end at different
+halfwords (the serves check, replacement of a shorter entry) and the line
+buffer behind the data banks.
 
 Both models are as small as they can be while requests still collide on one
 line and one way. The rules below that the models forced on us belong in
@@ -18,31 +21,41 @@ Running
 -------
 
 ``make model`` generates each checker with rumur, compiles it with
-``gcc -O2 -mcx16`` into ``build/murphi/`` and runs it under a 300 s timeout.
+``gcc -O2 -mcx16`` into ``$(BUILD)/murphi/`` and runs it under a 300 s
+timeout. rumur uses every core unless ``MURPHI_RUMUR_FLAGS`` sets
+``--threads``.
 The target fails if a checker finds an error, leaves a cover point unhit or
 runs out of time. ``make model-faults`` builds one variant per planted fault
 (the ``FAULT`` constant in each model), runs it on one thread so that the trace
 is a shortest one, and fails if any variant passes. Traces are left in
-``build/murphi/faults/*.log``. Neither target runs in CI.
+``$(BUILD)/murphi/faults/*.log``. Neither target runs in CI.
 
 Results
 -------
 
-Measured with ``make model`` on an 8-thread x86-64 host. The one-thread column
-is the same run with ``MURPHI_RUMUR_FLAGS="--colour off --threads 1"``.
+Measured with ``make model MURPHI_RUMUR_FLAGS="--colour off --threads 2"``
+on a shared 8-core x86-64 host, two threads per checker. Times vary with
+the host's load.
 
-+-------------+-------------------------------+-----------+-------------+--------+------------+
-| model       | size                          | states    | rules fired | time   | one thread |
-+=============+===============================+===========+=============+========+============+
-| tk_messages | 2 lines, 2 ways, 1 entry,     | 1,677,030 | 9,589,873   | 36 s   | 84 s       |
-|             | 2 FTQ blocks, versions 0 to 1 |           |             |        |            |
-+-------------+-------------------------------+-----------+-------------+--------+------------+
-| tk_build    | 2 lines, 2 icache ways,       | 811,861   | 5,491,111   | 25 s   | 57 s       |
-|             | 2 micro-op ways, 2 ASIDs,     |           |             |        |            |
-|             | 1 tracked block               |           |             |        |            |
-+-------------+-------------------------------+-----------+-------------+--------+------------+
++-------------+-------------------------------+-----------+-------------+--------+
+| model       | size                          | states    | rules fired | time   |
++=============+===============================+===========+=============+========+
+| tk_messages | 2 lines, 2 ways, 1 entry,     | 1,677,030 | 9,589,873   | 57 s   |
+|             | 2 FTQ blocks, versions 0 to 1 |           |             |        |
++-------------+-------------------------------+-----------+-------------+--------+
+| tk_build    | 2 lines, 2 icache ways,       | 1,233,615 | 10,332,406  | 96 s   |
+|             | 2 micro-op ways with a        |           |             |        |
+|             | buffered copy each, 2 ASIDs,  |           |             |        |
+|             | 2 block ends, 1 tracked block |           |             |        |
+|             | and 1 other build             |           |             |        |
++-------------+-------------------------------+-----------+-------------+--------+
 
-``make model-faults`` finds all 19 planted faults, none taking more than 3 s
+Before we kept translation traces to one block end and ownership traces
+free of straddlers, and dropped idle buffered copies (see "Build pipeline
+model"), ``tk_build`` reached 2,747,154 states and took 283 s under
+``make model`` with two threads, too close to the timeout.
+
+``make model-faults`` finds all 24 planted faults, none taking more than 3 s
 of checking.
 
 Properties
@@ -53,10 +66,12 @@ Both models check the same four kinds of property.
 - Ownership. One fill transaction is open at a time and only for the open
   miss. A snoop is held by exactly one side until its ack reaches the L2. A
   micro-op way allocated to a build is owned by the build alone, and no
-  lookup in flight reads a row a build rewrites. No two entries share a key.
+  lookup in flight reads a row a build rewrites. No two valid entries share
+  a key, which leaves out the end halfword.
 - Data. After a snoop ack, a fence.i or an sfence.vma, no structure that can
   deliver holds bytes or a translation older than it. The message model also
-  asserts this at delivery to rename.
+  asserts this at delivery to rename. A line held in the line buffer is never
+  older than the row it copies.
 - Inclusion. A valid entry points at icache ways that hold its line, and for
   a straddler its previous line, with the data version it was built from.
 - Order and progress. Fill beats arrive in order for the open request, a
@@ -81,6 +96,9 @@ fence.i, writes memory without a snoop. Parity upsets set a tag or data
 parity flag on a valid way. The data RAMs can be gated at any time that the
 gate condition allows.
 
+Keying entries without their end changed no message, so this model was
+left as it was.
+
 The model leaves out:
 
 - the build pipeline, since a build here copies a present line in one step
@@ -99,36 +117,72 @@ Build pipeline model
 --------------------
 
 ``tk_build.m`` tracks one legacy block at a time, from the FTQ through I1, I2,
-P, X, D1 and D2 into the build buffer, then through its write slot and the
-cycle that sets the tag valid. Each rule is one clock cycle with at most one
-event. The I2 read sees the state at the start of the cycle, marks and
-invalidations take effect at its end, and the block advances last. Stalls are
-modelled only where the plan has them: I1 credit, the write turn and queue
-space after the fetch buffer, the build write slot and the way-prediction
-replay at I2. The fill forward is the one bypass.
+P, X, D1 and D2 into the build buffer, then through its write slot, the
+cycle in which its row is written and the cycle that sets the tag valid.
+Each rule is one clock cycle with at most one event. The I2 read sees the
+state at the start of the cycle, marks and invalidations take effect at its
+end, and the block advances last. Stalls are modelled only where the plan
+has them: I1 credit, the write turn and queue space after the fetch buffer,
+the build write slot and the way-prediction replay at I2. The fill forward
+is the one bypass.
+
+A block has one of two ends in its window, a short and a long one, and an
+entry stores the end it was built with beside its key (ASID, line and
+carry-in). The short end is not a cut of the long block. The aligner checks
+the block as it leaves P, and the build buffer checks it again in the write
+slot. Either check keeps the block out when a valid entry with its key ends
+at or after its end. An entry with its key that ends earlier is replaced.
+The write slot and the tag write are one step, in which the old entry's tag
+leaves and the victim is cleared, and the row is written in the next cycle.
+Any way that no queued read pins can be the victim, the replaced entry's way
+included.
+
+A lookup hits any valid entry while the build waits for its slot, and pins
+that entry's way while its read is queued. In a later cycle the read takes
+the line buffer's copy of the row if there is one, and otherwise reads the
+bank and fills the buffer in the cycle after. A row write clears the
+buffer's copy in its own cycle, and fence.i clears the whole buffer. The
+model drops a copy at once when its row has no valid entry, no build that
+writes it and no read in flight, because nothing reads such a row before a
+build writes it and clears the copy.
 
 The events are fills of any line into any way, data parity invalidation by
 another fetch, a fill with the error flag, a snoop with its ack, fence.i,
-sfence.vma by ASID or for all, redirect and a micro-op lookup in flight. The
-icache has two ways and two lines, the micro-op cache set has two ways, and
-there are two ASIDs. Coherence events and translation events start from
-separate start states.
+sfence.vma by ASID or for all, redirect, a micro-op lookup and the build of
+another block with the tracked block's key. The icache has two ways and two
+lines, the micro-op cache set has two ways with one buffered copy each, and
+there are two ASIDs. Coherence events, translation events and the other
+build start from separate start states.
 
 The model leaves out:
 
 - other blocks in flight, which appear only through their fills, parity
-  finds and earlier builds,
+  finds and earlier builds, and through one build of another block with the
+  tracked key, which takes a single cycle and whose victim no lookup reads,
 - the time between an L2 write and its snoop, and between a page table
   change and its sfence.vma (``tk_messages.m`` covers the ack timing),
-- traces that mix a snoop with sfence.vma,
-- multi-line entries, the reuse filter, breakpoints and tag parity on snoops
+- traces that mix a snoop or sfence.vma with the other build, or a snoop
+  with sfence.vma, long blocks in traces with sfence.vma and straddlers in
+  traces with the other build,
+- multi-line entries, so an entry's lines are valid exactly when its tag is,
+  and the reuse filter, breakpoints and tag parity on snoops
   (``tk_messages.m`` covers the last),
-- lookups that do not overlap a build write slot,
+- the taken flag and carry-out, so neither the third clause of the serves
+  rule nor the taken block that ends inside an instruction is modelled,
+- a short end that is a cut of the long block, since such a block is served
+  and kept out by the same checks (only the drop in the write slot as the
+  specification words it tells the two apart, see fault 14),
+- the two plan stages before the write slot and their stale-plan holds
+  (design review C10 and C11), so the slot sees the set as it stands in
+  the slot cycle,
+- the line buffer's replacement, since its four lines hold both rows,
+- lookups that do not overlap a build waiting for its write slot,
 - more than one write, one upset or fill error, one fence.i, one page table
-  change and one redirect besides the redirect that follows sfence.vma.
+  change, one other build and one redirect besides the redirect that follows
+  sfence.vma.
 
 A marked block is removed from the model at once, because it can no longer
-reach the micro-op cache.
+reach the micro-op cache. So is a block that the aligner's check keeps out.
 
 Rules
 -----
@@ -193,11 +247,28 @@ Build
   as its pointer.
 - An invalidation that hits the build's pointers or ASID in the cycle the tag
   would become valid cancels the tag write (fault 6).
-- The build compares its key with the set's valid tags in its write slot, then
-  allocates, invalidates the victim and writes the data row. The tag becomes
-  valid in a later cycle (R1, faults 7 and 9).
+- The build compares its key with the set's valid tags in its write slot,
+  then allocates and invalidates the victim. The data row is written in the
+  next cycle and the tag becomes valid in the one after (R1, faults 7 and
+  9).
 - The victim is never a way that a lookup in flight references, until that
   lookup's data read has completed (fault 8).
+- In its write slot the build drops a block when a valid entry with its key
+  ends at or after the block's end, whether that entry serves the block or
+  has no cut at its end. Dropping only a served block, as the specification
+  words the slot, lets a block captured before a longer entry's tag became
+  valid allocate beside it (fault 14). The same test at the aligner only
+  saves a build, and no property depends on it.
+- A longer build replaces a shorter entry of its key. The old tag leaves in
+  the cycle the new tags are written (fault 11). The old way is free for the
+  build unless a queued read pins it, and then the build takes another way
+  (fault 12). The read delivers the old entry's micro-ops from a row that is
+  not rewritten.
+- A row write clears the line buffer's copy of the row in its own cycle
+  (fault 13). A bank read fills the buffer in the cycle after the read, when
+  its pin has already dropped, so a build granted in that cycle must write
+  the row no earlier than the next one. The tag write cycle lies between
+  (fault 15).
 - A redirect or resync aborts the build only when the block is not yet
   complete in the build buffer. A complete build survives and stays subject to
   every compare.
@@ -212,11 +283,12 @@ Counterexamples and directed tests
 
 Each counterexample below is the shortest trace for one planted fault. The
 plan as first written failed only the last build case (fault 10), which we
-found before planting anything. The tests use the harness L2 (beat hold,
-error flag, snoop injection, reset abandon), parity injection through the RAM
-models, the maintenance port and the registers. An inclusion assertion (a
-valid micro-op entry implies its pointed ways valid with the same tag) runs in
-every test.
+found before planting anything. The specification's rewrite for entries
+keyed without their end failed the same way, on what became fault 14. The
+tests use the harness L2 (beat hold, error flag, snoop injection, reset
+abandon), parity injection through the RAM models, the maintenance port and
+the registers. An inclusion assertion (a valid micro-op entry implies its
+pointed ways valid with the same tag) runs in every test.
 
 tk_messages fault 1, gate with a fill open (R7)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -429,8 +501,9 @@ read, and the lookup delivers its own entry's micro-ops.
 tk_build fault 9, no key compare (R1)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The same block is built twice, and the second build allocates without
-comparing its key, so two entries share one key.
+Block W passes the aligner's check with no entry of its key. While W is at
+D2, another block with W's key and end commits its entry in way 0. W then
+allocates way 1 without comparing its key, so two entries share one key.
 
 Test: the loop H, M, T of design review case R1, with M missing in stream mode.
 Expected: at most one entry per key (an assertion), and T hits after its
@@ -449,6 +522,72 @@ Test: a block of ASID A issued in the cycle of sfence.vma for A, with a new
 mapping, and the core's redirect delayed until the block is complete in the
 build buffer. Expected: the block is not built (the abort counter counts it),
 and after the redirect the windows of A deliver the new mapping's bytes.
+
+tk_build fault 11, old tag kept beside the new
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry of the short block of key K is valid in way 0. The long block of K
+is built into way 1 and leaves the short entry valid, so two entries share
+K when the new tag becomes valid.
+
+Test: ``replace_in_flight`` (on another branch), whose loop takes the short
+block for a phase and then the long one, with the one-entry-per-key
+assertion. Expected: the short entry's tag is invalid from the cycle the
+long entry's tag is written.
+
+tk_build fault 12, replaced way taken while a read pins it
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The short entry of K is valid in way 0 and the long block of K waits for its
+write slot. A lookup hits way 0 and queues its read. The slot takes way 0
+because the replaced entry's way counts as free, and the row is written
+before the read, which returns the long entry's micro-ops for the short
+block.
+
+Test (micro-op cache testbench): ``replace_read_in_flight`` (on another
+branch). Expected: the build does not take a way that the queued read pins,
+and the read delivers the short entry's micro-ops.
+
+tk_build fault 13, line buffer copy kept by a row write
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The short entry of K in way 0 is read from its bank and the line lands in
+the line buffer. The long block of K replaces it into way 0 and writes the
+row without clearing the buffered copy. A later hit on the long entry would
+take the short entry's line from the buffer.
+
+Test: ``buffer_rewrite`` (on another branch), which rebuilds entries into
+rows whose old copies were buffered. Expected: no micro-op of an old entry
+is delivered after the row is rewritten.
+
+tk_build fault 14, write slot drops only a served block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This is the specification as first written, which the model found. The
+short block W of K passes the aligner's check while no entry has K. While W
+is at D2, the build of the long block of K commits its entry in way 0, and
+W's end is no cut of it. In W's write slot the long entry neither serves W
+nor ends earlier, so W allocates way 1 and two entries share K.
+
+Test: a micro-op cache unit test is needed, with a long entry of K that has
+no cut at W's end becoming valid between W's check at the aligner and its
+write slot. Expected: W is dropped in its slot (the abort counter counts
+it) and one entry has K. The top-level test ``prefix_pair_first`` (on
+another branch) meets this order only by chance.
+
+tk_build fault 15, data row written in the slot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The short entry of K in way 0 is looked up, and its read takes the bank in
+the cycle before the long block of K gets its write slot. The pin drops with
+the read, and the slot takes way 0, writes the row and clears the buffer.
+The fill from the read lands after the clear, so the buffer holds the short
+entry's line for the long entry's row.
+
+Test: a micro-op cache unit test is needed, with a build granted in each
+cycle from its victim row's bank read to two cycles after it (one run per
+offset). Expected: the line buffer holds no copy of the row after the
+write, and a hit on the new entry returns its own micro-ops.
 
 Reference
 ---------
