@@ -263,7 +263,9 @@ Build
   the cycle the new tags are written (fault 11). The old way is free for the
   build unless a queued read pins it, and then the build takes another way
   (fault 12). The read delivers the old entry's micro-ops from a row that is
-  not rewritten.
+  not rewritten. A reused old way is a victim, hidden from lookups in the
+  tag write cycle (design review C10), and the model starts no lookup in
+  the slot or the tag write cycle.
 - A row write clears the line buffer's copy of the row in its own cycle
   (fault 13). A bank read fills the buffer in the cycle after the read, when
   its pin has already dropped, so a build granted in that cycle must write
