@@ -15,7 +15,8 @@ buffer behind the data banks.
 
 Both models are as small as they can be while requests still collide on one
 line and one way. The rules below that the models forced on us belong in
-doc/interface.rst, and each counterexample has a directed test.
+doc/interface.rst, and each counterexample names the directed test that
+should cover it, or says that one is still needed.
 
 Running
 -------
@@ -23,9 +24,8 @@ Running
 ``make model`` generates each checker with rumur, compiles it with
 ``gcc -O2 -mcx16`` into ``$(BUILD)/murphi/`` and runs it under a 300 s
 timeout. rumur uses every core unless ``MURPHI_RUMUR_FLAGS`` sets
-``--threads``.
-The target fails if a checker finds an error, leaves a cover point unhit or
-runs out of time. ``make model-faults`` builds one variant per planted fault
+``--threads``. The target fails if a checker finds an error, leaves a cover
+point unhit or runs out of time. ``make model-faults`` builds one variant per planted fault
 (the ``FAULT`` constant in each model), runs it on one thread so that the trace
 is a shortest one, and fails if any variant passes. Traces are left in
 ``$(BUILD)/murphi/faults/*.log``. Neither target runs in CI.
