@@ -74,6 +74,8 @@ make lint             # Verilator -Wall and slang
 make elab             # synthesis lint: no latches, loops, undriven or multiply driven nets
 make model            # protocol models (outside CI)
 make synth            # synthesis at the slow corner, with a timing and area summary
+make pnr              # layout of the units at both corners, with equivalence (outside CI)
+make gate             # the synthesized netlist from unknown state, in the four-state simulator
 build/tk_harness --elf sw/loops/crc32.elf --commits build/sw/crc32.commits --uoc on \
   --mispredict 0.05 --l2-latency 24 --rename-stall 0.3 --seed 11
 ```
@@ -194,6 +196,52 @@ cells, see the known issues). The micro-op cache tags plan a build's ways
 over two registered stages, which took the full design from -2,481.7 ps to
 within the clock everywhere else.
 
+### Layout
+
+The full front end is past the requirements' limit of 40,000 cells for a
+block laid out whole, so `make pnr` lays out units one after another, each
+synthesized alone, taken from floorplan to GDS by OpenROAD-flow-scripts at
+the WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) corners with one
+425 MHz clock, and proved equal to its RTL. The flow, its constraints and
+the units left out are described in [doc/layout.rst](doc/layout.rst). Every
+figure below was printed by `make pnr` (slack in ps, area and die in um2,
+minutes of wall time with two cores on a shared machine), which took 35
+minutes for the seven units.
+
+| unit | size | cells synthesized | cells routed | area | die | macros | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | minutes |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| tk_path_ctrl | shipped | 4,528 | 8,545 | 887 | 2,358 | 0 | 864.2 | 29.0 | 1144.5 | 13.5 | 0 | 0 | equal | 2 |
+| tk_decoder | shipped | 8,038 | 10,936 | 1,200 | 3,777 | 0 | 670.2 | 35.6 | 1309.6 | 13.9 | 0 | 0 | equal | 2 |
+| tk_uop_queue | ENTRIES=24 | 31,659 | 43,727 | 5,507 | 16,270 | 0 | 460.3 | 79.8 | 994.5 | 28.9 | 0 | 0 | equal | 5 |
+| tk_ftq | shipped | 23,770 | 30,195 | 3,849 | 12,107 | 0 | 426.9 | 71.5 | 1122.5 | 26.3 | 0 | 0 | equal | 3 |
+| tk_aligner | shipped | 56,734 | 73,030 | 8,156 | 24,332 | 0 | 87.4 | 63.0 | 1031.8 | 18.9 | 0 | 0 | equal | 10 |
+| tk_icache | shipped | 38,030 | 68,345 | 35,479 | 112,614 | 24 | 42.8 | 22.2 | 865.6 | 36.2 | 0 | 0 | equal | 6 |
+| tk_uop_cache_data | shipped | 49,144 | 76,061 | 18,827 | 57,655 | 26 | 236.5 | 28.4 | 896.8 | 32.9 | 0 | 0 | equal | 6 |
+
+Every unit meets setup and hold at both corners with no timing exception,
+and every net is routed with no DRC violation. The aligner and the
+instruction cache miss the clock at synthesis and meet it after layout. The
+micro-op cache outside its data banks is not laid out, because it
+synthesizes to 103,326 cells even at 8 sets by 4 ways, as measured by
+`make pnr-synth-tk_uop_cache PNR_PARAMETERS_tk_uop_cache='SETS=8 WAYS=4'`.
+
+### Gate-level tests
+
+`make gate` runs the netlist of `make synth` in the four-state simulator
+with the kit's cell models, from unknown state. `make gate-reset` holds
+reset for 8 cycles with idle inputs and passes when every control output is
+known for the 64 cycles after it. `make gate-kernel` runs the crc32 kernel
+with the micro-op cache on through the top-level harness, built on the
+netlist.
+
+| target | result |
+|---|---|
+| `make gate-reset` | passed: all 19 control outputs known in every one of the 64 cycles after reset |
+| `make gate-kernel` | passed: crc32, 57,703 instructions in 24,484 cycles, 54.2% of micro-ops from the micro-op cache, as in the RTL run |
+
+The monitor ports exist in simulation only, so the tests that time the wake
+or count pairs do not run on the netlist (doc/layout.rst).
+
 ## Known issues
 
 - The micro-op cache misses its share and data-read targets on every kernel
@@ -291,6 +339,21 @@ within the clock everywhere else.
   In a decode-bound loop that crosses a line (`pair_straddle`'s plain loop)
   the pair then forms 0 to 3 times per run. The loop's rate does not depend
   on it, and the test reaches the pair through a redirect.
-- `make coverage`, `make formal` and `make pnr` are not built yet and fail
-  when run.
+- `make coverage` and `make formal` are not built yet and fail when run.
+- Only units are laid out, never the full front end, so the paths between
+  units are timed only by `make synth`. The micro-op queue is laid out at
+  24 entries, not 48, the aligner and the micro-op cache data banks are
+  past the 40,000-cell guide, and the micro-op cache outside its data banks
+  is not laid out (doc/layout.rst, "Units").
+- The instruction cache and the micro-op cache data banks get clock trees
+  of 12 and 18 levels, and the instruction cache needs about 17,000 hold
+  buffers on its input paths (doc/layout.rst, "Units"). The cause has not
+  been found.
+- The equivalence proofs of `make pnr` compare registers freely from a
+  power-up state that suits the RTL (mode replace), so they do not check
+  reset values, and the FTQ's proof treats as a don't-care the one
+  constant x of its reference, the value of a one-bit select when neither
+  of its two conditions holds.
+- The fakeram macros have one timing view, which `make pnr` reads at both
+  corners.
 - Counter wrap-around is not tested.
