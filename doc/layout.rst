@@ -166,8 +166,9 @@ fakeram models, so every flop and RAM row starts unknown.
   valids, to be known for 64 cycles.
 - ``make gate-kernel`` builds the top-level harness on the netlist and runs
   the crc32 kernel with the micro-op cache on, with the settings of the
-  ``kernel-crc32-uoc`` run but without its figures. The monitor ports are simulation only, so the
-  wrapper ``dv/gate/tk_gate_frontend.sv`` holds them low, and tests that
-  time the wake or count pairs cannot run at gate level.
+  ``kernel-crc32-uoc`` run but without its figures. The monitor ports are
+  simulation only, so the wrapper ``dv/gate/tk_gate_frontend.sv`` holds
+  them low, and tests that time the wake or count pairs cannot run at gate
+  level.
 
 The results are in the README under "Gate-level tests".

@@ -3,7 +3,7 @@ export PLATFORM = asap7
 # UNIT
 # The make target gives DESIGN_NAME and SYNTH_NETLIST_FILES, the unit's own
 # synthesized netlist, which the flow takes in place of its synthesis.
-ifeq ($(DESIGN_NAME)$(SYNTH_NETLIST_FILES),)
+ifeq ($(and $(DESIGN_NAME),$(SYNTH_NETLIST_FILES)),)
 $(error DESIGN_NAME and SYNTH_NETLIST_FILES must be given)
 endif
 export DESIGN_NICKNAME = $(DESIGN_NAME)
