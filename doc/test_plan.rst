@@ -742,6 +742,12 @@ Cases not covered yet
 Known weaknesses
 ----------------
 
+- The 64-bit wrap of the counters is not tested. The counters are
+  read-only, a write to one gives an error and has no effect, and they
+  restart at zero only on reset, so a wrap needs 2^64 cycles.
+  ``counter_wrap`` checks only the carries of CNT_CYCLES out of its low 16
+  bits, and the saturation of the idle timer.
+
 - The harness cannot see which blocks read a line before a snoop's
   invalidation. It lets off every block that uses a snooped line once L2
   takes a new request for that line after the snoop, so a block that read

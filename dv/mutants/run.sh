@@ -40,7 +40,9 @@ target() {
 }
 
 # Runs one test in a built copy and prints its status and the line that
-# decided it. Only a check line or an assertion is a kill. The aligner
+# decided it. Only a check line or an assertion is a kill. A top-level run
+# gets the mutant time limit rather than the test suite's, because rows run
+# beside each other's builds, and a hang is caught by the cycle watchdog. The aligner
 # testbench runs whole, and an assertion that stops it is charged to the
 # first test of the baseline's order that has no result line.
 judge() {
@@ -69,7 +71,7 @@ judge() {
       log=$dir/$RUNS/$test.log
       rm -f "$dir/$RUNS/$test.status"
       timeout "$limit" make -C "$dir" --no-print-directory "$RUNS/$test.status" SEED="$seed" JOBS=1 \
-        >"$dir/run.log" 2>&1 || code=$?
+        HARNESS_TIMEOUT="$((limit - 10))" >"$dir/run.log" 2>&1 || code=$?
       [[ -f $dir/$RUNS/$test.status ]] || { echo "error	make gave no status: $(tail -1 "$dir/run.log")"; return; }
       code=$(cat "$dir/$RUNS/$test.status")
       ((code)) || { echo "survived	passed"; return; }
