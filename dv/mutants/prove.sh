@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Usage: prove.sh [--check | --record] ID...
 set -euo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -83,7 +82,7 @@ prepare() {
 
 # Everything a proof reads, and the tools
 digest() {
-  (cd "$1" && cat *.sv *.svh *.ys proof.sby && yosys -V && sby --version) | sha256sum | cut -c1-16
+  (cd "$1" && cat *.sv *.svh *.ys proof.sby "$here/reset_miter.py" && yosys -V && sby --version) | sha256sum | cut -c1-16
 }
 
 prove() {

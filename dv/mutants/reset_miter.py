@@ -1,9 +1,4 @@
 #!/usr/bin/env python3
-# Adds to a flattened miter of gold and gate the assumptions of a start from
-# reset: in the first step rst_ni is low and every register of the gate
-# holds what its twin in the gold holds. Registers without a reset then
-# start equal but otherwise free, and those with one load their own reset
-# values, which is where the two designs may differ.
 import re
 import sys
 
@@ -22,6 +17,11 @@ missing = [gold for gold, gate, _ in pairs if gate not in widths]
 if not pairs or missing:
     sys.exit(f"reset_miter: no gold register, or no twin in the gate for {missing[:3]}")
 total = sum(w for _, _, w in pairs)
+
+# START FROM RESET
+# In the first step rst_ni is low and every register of the gate holds what
+# its twin in the gold holds. Registers without a reset then start equal but
+# free, and those with one load their own reset values.
 
 added = f"""
   attribute \\init 1'1

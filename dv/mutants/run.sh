@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Usage: run.sh [ID...]
 set -euo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
