@@ -523,12 +523,14 @@ a gated path.
        range, with SLEEP_AFTER 255 and then 16 and WAKE_CYCLES 3; at least
        four wakes must come with the timer saturated
    * - ``counter_wrap``
-     - hit runs of 2,500 to 6,000 iterations with SLEEP_AFTER 255, rename
-       stalled 30% of cycles; once gated, the path must stay gated until a
-       legacy send or flush (a timer that wrapped at 256 would ungate it),
-       at least two runs must stay gated for 512 cycles, and CNT_CYCLES,
-       read every 4,096 cycles up to past 2^17, must rise by exactly the
-       cycles between its reads
+     - hit runs of 2,500 to 6,000 iterations with SLEEP_AFTER 255 and
+       rename stalled 30% of cycles. More than 768 cycles into a gated run
+       GATE_EN is cleared and set again, and with the idle timer saturated
+       the path must gate again within 32 cycles of the second write's
+       response (at least four times). CNT_CYCLES, read every 4,096 cycles
+       up to past 2^17, must rise by exactly the cycles between its reads.
+       On a scratch copy whose idle timer wrapped at 256 the test failed,
+       gating again only after 993 cycles.
    * - ``power_fill_sleep``
      - R7: the exit's line is snooped out and a planted misprediction sends a
        wrong-path block into it with an L2 latency of 140. Rename redirects

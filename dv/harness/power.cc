@@ -443,14 +443,19 @@ void power_long_streak(Bench& bench) {
 // The 64-bit counters are read-only and restart at zero only on reset, so
 // none can be preset near its wrap, and CNT_CYCLES wraps only after 2^64
 // cycles. The test reads CNT_CYCLES past two carries out of its low 16 bits
-// and checks that it keeps the cycle count. It also holds SLEEP_AFTER at 255
-// through hit runs of thousands of cycles, so that an idle timer that
-// wrapped at 256 instead of saturating would ungate the path inside a run.
+// and checks that it keeps the cycle count.
+//
+// The idle timer is held at saturation by hit runs of thousands of cycles
+// with SLEEP_AFTER 255. Gating stays on by itself once entered, so the test
+// clears GATE_EN and sets it again deep inside a run. With the timer
+// saturated the path must gate again at once, while a timer that wrapped at
+// 256 would hold it awake until the count came back round.
 void counter_wrap(Bench& bench) {
   need_uoc(bench);
   const uint64_t kLastRead = uint64_t(1) << 17;
   const uint64_t kReadEvery = 4096;
-  const uint64_t kLongGated = 2 * (kStreakMax + 1);
+  const uint64_t kToggleAfter = 3 * (kStreakMax + 1);  // quiet cycles before GATE_EN is cleared
+  const uint64_t kRegate = 32;                         // cycles from the response to gating again
   const std::vector<unsigned> runs = {4000, 2500, 6000};
   Symbols symbols = symbols_of(bench);
   bench.use_trace(hot_trace(bench, symbols, runs, runs_length(runs, 30)));
@@ -458,15 +463,17 @@ void counter_wrap(Bench& bench) {
   bench.options.rename_stall = 0.3;
   arm_exit(bench, symbols);
 
+  enum class Toggle { kIdle, kClearing, kSetting, kWaiting };
   struct State {
     bool reading = false;
     uint64_t reads = 0;
     uint64_t last = 0;
-    uint64_t offset = 0;   // cycle of a response minus the count it returned
-    uint64_t quiet = 0;    // cycles since the last legacy send or flush
-    uint64_t gated = 0;    // gated cycles of the current run
-    uint64_t longest = 0;  // most gated cycles in one run
-    uint64_t long_runs = 0;
+    uint64_t offset = 0;  // cycle of a response minus the count it returned
+    uint64_t quiet = 0;   // cycles since the last legacy send or flush
+    Toggle toggle = Toggle::kIdle;
+    uint64_t set_at = 0;  // cycle of the response to the write that set GATE_EN
+    uint64_t regated = 0;
+    uint64_t worst = 0;
     bool ended = false;
     std::string error;
   };
@@ -474,28 +481,45 @@ void counter_wrap(Bench& bench) {
   Monitor monitor(bench);
   set_power(bench, monitor, kStreakMax, 1);
 
-  // A wake may drop the gating in the cycle after a send, so gating has to
-  // hold only from the second quiet cycle on.
-  bench.on_sample = [&monitor, state] {
+  // A send or flush during a toggle restarts the timer, so that toggle is
+  // not judged.
+  bench.on_sample = [&bench, &monitor, state, kRegate] {
     State& s = *state;
     monitor.sample();
     if (monitor.send || monitor.flush) {
-      if (s.gated >= kLongGated) s.long_runs++;
       s.quiet = 0;
-      s.gated = 0;
+      if (s.toggle == Toggle::kWaiting) s.toggle = Toggle::kIdle;
       return;
     }
     s.quiet++;
+    if (s.toggle != Toggle::kWaiting) return;
+    uint64_t waited = bench.now() - s.set_at;
     if (monitor.gated) {
-      s.gated++;
-      s.longest = std::max(s.longest, s.gated);
-    } else if (s.gated && s.quiet > 1 && s.error.empty()) {
-      s.error = "the path ungated after " + std::to_string(s.gated) + " gated cycles with no legacy send or flush";
+      s.regated++;
+      s.worst = std::max(s.worst, waited);
+      s.toggle = Toggle::kIdle;
+    } else if (waited > kRegate && s.error.empty()) {
+      s.error = "the path was not gated " + std::to_string(kRegate) + " cycles after GATE_EN was set again, " +
+                std::to_string(s.quiet) + " cycles into a hit run with SLEEP_AFTER 255";
+      s.toggle = Toggle::kIdle;
     }
   };
-  bench.on_cycle = [&bench, state, kLastRead, kReadEvery] {
+  bench.on_cycle = [&bench, &monitor, state, kLastRead, kReadEvery, kToggleAfter] {
     State& s = *state;
-    if (s.reading || s.ended || bench.finished() || bench.now() < (s.reads + 1) * kReadEvery) return;
+    if (s.ended || bench.finished()) return;
+    if (s.toggle == Toggle::kIdle && monitor.gated && monitor.streak == kStreakMax && s.quiet > kToggleAfter &&
+        s.regated < 8) {
+      s.toggle = Toggle::kClearing;
+      bench.write_register(reg::kCtrl, kCtrlGateOff, [&bench, state](uint64_t, bool) {
+        state->toggle = Toggle::kSetting;
+        bench.write_register(reg::kCtrl, kCtrlDefault, [&bench, state](uint64_t, bool) {
+          state->toggle = Toggle::kWaiting;
+          state->set_at = bench.now();
+          state->quiet = std::max<uint64_t>(state->quiet, 1);
+        });
+      });
+    }
+    if (s.reading || bench.now() < (s.reads + 1) * kReadEvery) return;
     s.reading = true;
     bench.read_register(reg::kCycles, [&bench, state, kLastRead](uint64_t value, bool error) {
       State& s = *state;
@@ -515,13 +539,12 @@ void counter_wrap(Bench& bench) {
     });
   };
   bench.execute("counter_wrap");
-  std::printf("counter_wrap: %" PRIu64 " reads of CNT_CYCLES up to %" PRIu64 ", longest gated run %" PRIu64
-              " cycles, %" PRIu64 " runs gated for %" PRIu64 " cycles or more\n",
-              state->reads, state->last, state->longest, state->long_runs, kLongGated);
+  std::printf("counter_wrap: %" PRIu64 " reads of CNT_CYCLES up to %" PRIu64 ", %" PRIu64
+              " gated again after GATE_EN was set inside a run, at worst after %" PRIu64 " cycles\n",
+              state->reads, state->last, state->regated, state->worst);
   if (!state->error.empty()) bench.fail(state->error);
   if (state->last <= kLastRead) bench.fail("CNT_CYCLES was not read past " + std::to_string(kLastRead));
-  if (state->long_runs < 2)
-    bench.fail("fewer than two runs stayed gated for " + std::to_string(kLongGated) + " cycles");
+  if (state->regated < 4) bench.fail("only " + std::to_string(state->regated) + " toggles of GATE_EN were judged");
 }
 
 // R7: a fill that is still open when the idle timer reaches SLEEP_AFTER.
