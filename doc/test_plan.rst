@@ -852,12 +852,14 @@ a gated path.
        range, with SLEEP_AFTER 255 and then 16 and WAKE_CYCLES 3; at least
        four wakes must come with the timer saturated
    * - ``counter_wrap``
-     - hit runs of 2,500 to 6,000 iterations with SLEEP_AFTER 255, rename
-       stalled 30% of cycles; once gated, the path must stay gated until a
-       legacy send or flush (a timer that wrapped at 256 would ungate it),
-       at least two runs must stay gated for 512 cycles, and CNT_CYCLES,
-       read every 4,096 cycles up to past 2^17, must rise by exactly the
-       cycles between its reads
+     - hit runs of 2,500 to 6,000 iterations with SLEEP_AFTER 255 and
+       rename stalled 30% of cycles. More than 768 cycles into a gated run
+       GATE_EN is cleared and set again, and with the idle timer saturated
+       the path must gate again within 32 cycles of the second write's
+       response (at least four times). CNT_CYCLES, read every 4,096 cycles
+       up to past 2^17, must rise by exactly the cycles between its reads.
+       On a scratch copy whose idle timer wrapped at 256 the test failed,
+       gating again only after 993 cycles.
    * - ``power_fill_sleep``
      - R7: the exit's line is snooped out and a planted misprediction sends a
        wrong-path block into it with an L2 latency of 140. Rename redirects
@@ -1339,7 +1341,6 @@ Known weaknesses
   both were built from the same bytes, so a read that took the new line
   would pass. The unit tests that need to see this move the line to a way
   whose bytes changed before the replacing build.
-
 - The generation monitor takes an entry's tags from the last entry seen
   becoming valid with the same key. If a stale entry stayed valid beside a
   newer one with the same key, which the duplicate check forbids, a hit on
@@ -1353,6 +1354,12 @@ Known weaknesses
 - Random snoops do not change the line's bytes, so the model comparison
   cannot see a stale micro-op in the kernel and mix runs, and only the
   generation monitor checks them there.
+- The 64-bit wrap of the counters is not tested. The counters are
+  read-only, a write to one gives an error and has no effect, and they
+  restart at zero only on reset, so a wrap needs 2^64 cycles.
+  ``counter_wrap`` checks only the carries of CNT_CYCLES out of its low 16
+  bits, and the saturation of the idle timer.
+
 - The instruction cache data reads are seen by the names that the
   specification gives its arrays (``g_way[N]`` and ``u_data``). A macro of
   another unit with the same names would be counted with them.
