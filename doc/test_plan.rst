@@ -720,7 +720,7 @@ Properties and results
 
 The times are wall clock, as ``make formal`` printed them with two proofs
 running at once on a machine shared with other jobs. Together they add up
-to 912 s.
+to 620 s.
 
 .. list-table::
    :header-rows: 1
@@ -736,25 +736,25 @@ to 912 s.
      - ``write_order-safe``
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 3
-     - 72 s
+     - 39 s
    * -
      - ``queue_order_a``
      - ``queue-safe``
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 3
-     - 26 s
+     - 15 s
    * - ordering across a fused pair with an eliminated nop
      - ``fused_order_a``, ``fused_count_a``, ``fused_hidden_a``, ``fused_once_a``
      - ``fusion-safe``
      - BMC (abc bmc3)
-     - bounded, depth 8
-     - 91 s
+     - bounded, depth 10
+     - 92 s
    * -
      - ``pair_after_first_c``, ``pair_with_first_c`` (covers)
      - ``fusion-cover``
      - smtbmc, bitwuzla
-     - reached within depth 8
-     - 17 s
+     - reached within depth 10
+     - 12 s
    * - breakpoint pair, never from the micro-op cache
      - ``bkpt_never_cached_a``
      - ``write_order-safe``
@@ -766,19 +766,19 @@ to 912 s.
      - ``write_order-safe``, ``queue-fair``
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 3 (argued from the two, see below)
-     - (above), 15 s
+     - (above), 9 s
    * - inclusion
      - ``inclusion_hit_a``, ``inclusion_tags_a``
      - ``inclusion-safe``
      - BMC (smtbmc, bitwuzla)
-     - bounded, depth 17
-     - 293 s
+     - bounded, depth 19
+     - 276 s
    * -
      - ``evicted_under_entry_c`` (cover)
      - ``inclusion-cover``
      - smtbmc, bitwuzla
      - reached within depth 17
-     - 398 s
+     - 177 s
    * - nothing lost or duplicated
      - ``accepted_written_a``, ``written_once_a``, ``queue_once_a``, ``queue_written_a``
      - ``write_order-safe``, ``queue-safe``
@@ -809,7 +809,7 @@ What each proof covers
   one ``LI`` micro-op of length 8 and count 3, the nop and the addi never on
   their own, and each once. The aligner is abstracted to its slot rules.
   The write order and queue then keep the pair's place, by the ordering
-  proofs. The proof is bounded to depth 8. The specimen slots can be split
+  proofs. The proof is bounded to depth 10. The specimen slots can be split
   over at most three groups, and with no stall the last of them leaves the
   decoder by step 5. The cover task reaches such a case at step 4. Beyond the
   depth only stalls are left, and a stall holds the decoder's state.
@@ -830,9 +830,9 @@ What each proof covers
   fence.i and fills driven freely under the rules below. Only the block's
   own line pointer is checked. The straddler's previous-line pointer is
   left free, so its half of inclusion rests on ``inclusion_a`` in
-  simulation. The proof is bounded to depth 17, and an entry on the
+  simulation. The proof is bounded to depth 19, and an entry on the
   tracked way can first be valid at step 15 (the cover task reaches an
-  eviction notice under such an entry there), so it covers the first two
+  eviction notice under such an entry there), so it covers the first four
   cycles of an entry's life only. Each further step took several minutes.
 - Nothing lost or duplicated: a group the write order accepts is written in
   the same cycle, each specimen is written once, and the queue gives each

@@ -1,9 +1,6 @@
 # PROOFS
-# Each proof is one task of a SymbiYosys file in dv/formal, named FILE-TASK.
-# The proofs run in parallel on FORMAL_JOBS cores, each under a time limit,
-# and the target fails unless every one of them passes. A result line gives
-# the engine, whether the proof is unbounded or bounded and to which depth,
-# and the wall time.
+# A proof is named FILE-TASK after its SymbiYosys file and task. A time-out
+# or an undecided result fails the target like a counterexample does.
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 900

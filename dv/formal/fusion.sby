@@ -5,7 +5,7 @@ cover
 [options]
 safe: mode bmc
 cover: mode cover
-depth 8
+depth 10
 
 [engines]
 safe: abc bmc3

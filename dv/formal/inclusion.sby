@@ -5,7 +5,8 @@ cover
 [options]
 safe: mode bmc
 cover: mode cover
-depth 17
+safe: depth 19
+cover: depth 17
 
 [engines]
 smtbmc bitwuzla

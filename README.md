@@ -182,11 +182,11 @@ below was printed by `make formal`, two proofs at a time.
 
 | property | proof | result | time |
 |---|---|---|---|
-| ordering of two addresses | `write_order-safe`, `queue-safe` | unbounded (k-induction) | 72 s, 26 s |
-| fused pair with an eliminated nop | `fusion-safe` | bounded, depth 8 | 91 s |
+| ordering of two addresses | `write_order-safe`, `queue-safe` | unbounded (k-induction) | 39 s, 15 s |
+| fused pair with an eliminated nop | `fusion-safe` | bounded, depth 10 | 92 s |
 | breakpoint pair: never from the cache | `write_order-safe` | unbounded (k-induction) | (above) |
-| breakpoint pair: earlier one delivered | `write_order-safe`, `queue-fair` | argued from two unbounded proofs | (above), 15 s |
-| inclusion | `inclusion-safe` | bounded, depth 17 | 293 s |
+| breakpoint pair: earlier one delivered | `write_order-safe`, `queue-fair` | argued from two unbounded proofs | (above), 9 s |
+| inclusion | `inclusion-safe` | bounded, depth 19 | 276 s |
 | nothing lost or duplicated | `write_order-safe`, `queue-safe` | unbounded (k-induction) | (above) |
 | delivery within a bound | `queue-fair` | unbounded (k-induction) | (above) |
 
@@ -314,11 +314,11 @@ within the clock everywhere else.
   the pair then forms 0 to 3 times per run. The loop's rate does not depend
   on it, and the test reaches the pair through a redirect.
 - `make coverage` and `make pnr` are not built yet and fail when run.
-- Two of the formal proofs are bounded. Inclusion holds to depth 17, and
+- Two of the formal proofs are bounded. Inclusion holds to depth 19, and
   the first entry on the tracked instruction cache way can be valid at step
-  15, so the proof covers only two cycles of entries (its cover task
+  15, so the proof covers only four cycles of entries (its cover task
   reaches an eviction under such an entry at step 15). The fused pair holds
-  to depth 8. Deeper runs took too long for the proof budget.
+  to depth 10. Deeper runs took too long for the proof budget.
 - Eventual delivery of the earlier breakpoint specimen is argued from
   two proved properties (no deadlock between the paths, and the queue's
   bound), not proved as one. The direct bound from U1 to the queue write
