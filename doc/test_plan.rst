@@ -661,9 +661,9 @@ target fails on any proof that does not pass, times out or is undecided.
 Every property is also written as a concurrent assertion in
 ``dv/formal/fv_frontend_bind.sv``, which is bound into ``tk_frontend`` in
 every build of the top-level harness, so it runs in all ``test-top`` runs.
-There the specimens are every pair of micro-ops rename takes in turn, every
-run of eliminated nops in front of a pair, and every block with an armed
-address.
+There the specimens are every pair of micro-ops rename takes in turn, runs
+of eliminated nops in front of a pair (one at a time), and every block with
+an armed address.
 
 Method
 ~~~~~~

@@ -79,9 +79,10 @@ build/tk_harness --elf sw/loops/crc32.elf --commits build/sw/crc32.commits --uoc
   --mispredict 0.05 --l2-latency 24 --rename-stall 0.3 --seed 11
 ```
 
-`.ci/run` installs what it needs and runs lint, test, elab and the mutants of
+`.ci/run` installs what it needs and runs lint, test, elab, the mutants of
 the units whose tests pass (`make mutants-ci`), each mutant against its own
-named test, and prints the time of each step with the load average.
+named test, and the formal proofs, and prints the time of each step with the
+load average. The proof tools are not installed by it.
 `make test` builds and runs its four parts under one make with `JOBS`
 slots, and Verilator's own make joins that job server, so the unit
 testbenches, the top-level harness and the seven parameter builds share the
@@ -286,7 +287,9 @@ within the clock everywhere else.
   `make elab` and 409 s for `make mutants-ci` (24 rows killed, 5 counted
   from recorded proofs, 1 waived), at load averages of 1 to 8. The same
   steps took 1,133 s before the test flow was run under one parallel make.
-  No check was trimmed.
+  No check was trimmed. That run predates the formal proofs, which `.ci/run` now
+  runs last. Their proofs took 620 s in all in the last `make formal` run,
+  two at a time. `.ci/run` with them was not run.
 - The clock gate enables of the FTQ's resync flop and of the power part's
   legacy enable come from flops on the same edge, which `make elab` reports
   as two warnings.
