@@ -648,15 +648,20 @@ built from the shipped RTL with smaller parameters: a micro-op cache of 4
 sets by 2 ways (``UC_SETS_P`` 4, ``UC_WAYS_P`` 2), a queue of 12 entries
 (``UQ_ENTRIES`` 12, the least the queue allows) and an FTQ of 4 blocks
 (``FTQ_ENTRIES`` 4, 2 for inclusion), which the harnesses model as a limit
-on the blocks in flight. Each proof is a harness module in ``dv/formal`` that instantiates
-the unit, drives every other input freely within the assumptions listed
-below and checks immediate assertions, since the proofs read the design
-through Yosys's ``read_slang``. The design is read with ``SYNTHESIS``
-defined, and the clock gate cell is modelled as a gate that always passes
-the clock, so a read of a gated bank is not seen by the proofs. The power
-tests above cover the gates. The proofs run two at a time under one time limit
-(``FORMAL_JOBS``, ``FORMAL_TIMEOUT`` in ``dv/formal/formal.mk``), and the
-target fails on any proof that does not pass, times out or is undecided.
+on the blocks in flight. The instruction cache's size is a package
+constant, not a parameter, so no proof instantiates the cache. The
+inclusion proof keeps one tracked way of it, and the others abstract I1.
+
+Each proof is a harness module in ``dv/formal`` that instantiates the
+unit, drives every other input freely within the assumptions listed below
+and checks immediate assertions, since the proofs read the design through
+Yosys's ``read_slang``. The design is read with ``SYNTHESIS`` defined, and
+the clock gate cell is modelled as a gate that always passes the clock, so
+a read of a gated bank is not seen by the proofs. The power tests above
+cover the gates. The proofs run two at a time under one time limit
+(``FORMAL_JOBS`` and ``FORMAL_TIMEOUT`` in ``dv/formal/formal.mk``), and
+the target fails on any proof that does not pass, times out or is
+undecided.
 
 Every property is also written as a concurrent assertion in
 ``dv/formal/fv_frontend_bind.sv``, which is bound into ``tk_frontend`` in
@@ -674,8 +679,8 @@ sections "Macro-op Cache Ordering Checker", "Macro-op Fusion with Nop
 Elimination: Ordering Check", "Breakpoint Check" and "Coherence Checking
 Between Instr Cache and Macro-op cache", the reduced cache of "Reduce Number
 of Tracked Sets in Caches" and the initial-value abstraction of "IVAs –
-Initial Value Abstractions". From the formal verification
-tutorial "Jumping the Hurdles" we take the specimen values of its section "Specimen
+Initial Value Abstractions". From the formal verification tutorial
+"Jumping the Hurdles" we take the specimen values of its section "Specimen
 values", the counter abstraction of "Your own counter abstractions", the
 cut points of "Simplify using Cutpoints (stop-at)", the helper invariants
 of "Other techniques", the sanity covers of "Code review" and the argument
