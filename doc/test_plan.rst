@@ -1073,22 +1073,27 @@ built from the shipped RTL with smaller parameters: a micro-op cache of 4
 sets by 2 ways (``UC_SETS_P`` 4, ``UC_WAYS_P`` 2), a queue of 12 entries
 (``UQ_ENTRIES`` 12, the least the queue allows) and an FTQ of 4 blocks
 (``FTQ_ENTRIES`` 4, 2 for inclusion), which the harnesses model as a limit
-on the blocks in flight. Each proof is a harness module in ``dv/formal`` that instantiates
-the unit, drives every other input freely within the assumptions listed
-below and checks immediate assertions, since the proofs read the design
-through Yosys's ``read_slang``. The design is read with ``SYNTHESIS``
-defined, and the clock gate cell is modelled as a gate that always passes
-the clock, so a read of a gated bank is not seen by the proofs. The power
-tests above cover the gates. The proofs run two at a time under one time limit
-(``FORMAL_JOBS``, ``FORMAL_TIMEOUT`` in ``dv/formal/formal.mk``), and the
-target fails on any proof that does not pass, times out or is undecided.
+on the blocks in flight. The instruction cache's size is a package
+constant, not a parameter, so no proof instantiates the cache. The
+inclusion proof keeps one tracked way of it, and the others abstract I1.
+
+Each proof is a harness module in ``dv/formal`` that instantiates the
+unit, drives every other input freely within the assumptions listed below
+and checks immediate assertions, since the proofs read the design through
+Yosys's ``read_slang``. The design is read with ``SYNTHESIS`` defined, and
+the clock gate cell is modelled as a gate that always passes the clock, so
+a read of a gated bank is not seen by the proofs. The power tests above
+cover the gates. The proofs run two at a time under one time limit
+(``FORMAL_JOBS`` and ``FORMAL_TIMEOUT`` in ``dv/formal/formal.mk``), and
+the target fails on any proof that does not pass, times out or is
+undecided.
 
 Every property is also written as a concurrent assertion in
 ``dv/formal/fv_frontend_bind.sv``, which is bound into ``tk_frontend`` in
 every build of the top-level harness, so it runs in all ``test-top`` runs.
-There the specimens are every pair of micro-ops rename takes in turn, every
-run of eliminated nops in front of a pair, and every block with an armed
-address.
+There the specimens are every pair of micro-ops rename takes in turn, runs
+of eliminated nops in front of a pair (one at a time), and every block with
+an armed address.
 
 Method
 ~~~~~~
@@ -1099,8 +1104,8 @@ sections "Macro-op Cache Ordering Checker", "Macro-op Fusion with Nop
 Elimination: Ordering Check", "Breakpoint Check" and "Coherence Checking
 Between Instr Cache and Macro-op cache", the reduced cache of "Reduce Number
 of Tracked Sets in Caches" and the initial-value abstraction of "IVAs –
-Initial Value Abstractions". From the formal verification
-tutorial "Jumping the Hurdles" we take the specimen values of its section "Specimen
+Initial Value Abstractions". From the formal verification tutorial
+"Jumping the Hurdles" we take the specimen values of its section "Specimen
 values", the counter abstraction of "Your own counter abstractions", the
 cut points of "Simplify using Cutpoints (stop-at)", the helper invariants
 of "Other techniques", the sanity covers of "Code review" and the argument
@@ -1145,7 +1150,7 @@ Properties and results
 
 The times are wall clock, as ``make formal`` printed them with two proofs
 running at once on a machine shared with other jobs. Together they add up
-to 912 s.
+to 620 s.
 
 .. list-table::
    :header-rows: 1
@@ -1161,25 +1166,25 @@ to 912 s.
      - ``write_order-safe``
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 3
-     - 72 s
+     - 39 s
    * -
      - ``queue_order_a``
      - ``queue-safe``
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 3
-     - 26 s
+     - 15 s
    * - ordering across a fused pair with an eliminated nop
      - ``fused_order_a``, ``fused_count_a``, ``fused_hidden_a``, ``fused_once_a``
      - ``fusion-safe``
      - BMC (abc bmc3)
-     - bounded, depth 8
-     - 91 s
+     - bounded, depth 10
+     - 92 s
    * -
      - ``pair_after_first_c``, ``pair_with_first_c`` (covers)
      - ``fusion-cover``
      - smtbmc, bitwuzla
-     - reached within depth 8
-     - 17 s
+     - reached within depth 10
+     - 12 s
    * - breakpoint pair, never from the micro-op cache
      - ``bkpt_never_cached_a``
      - ``write_order-safe``
@@ -1191,19 +1196,19 @@ to 912 s.
      - ``write_order-safe``, ``queue-fair``
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 3 (argued from the two, see below)
-     - (above), 15 s
+     - (above), 9 s
    * - inclusion
      - ``inclusion_hit_a``, ``inclusion_tags_a``
      - ``inclusion-safe``
      - BMC (smtbmc, bitwuzla)
-     - bounded, depth 17
-     - 293 s
+     - bounded, depth 19
+     - 276 s
    * -
      - ``evicted_under_entry_c`` (cover)
      - ``inclusion-cover``
      - smtbmc, bitwuzla
      - reached within depth 17
-     - 398 s
+     - 177 s
    * - nothing lost or duplicated
      - ``accepted_written_a``, ``written_once_a``, ``queue_once_a``, ``queue_written_a``
      - ``write_order-safe``, ``queue-safe``
@@ -1234,7 +1239,7 @@ What each proof covers
   one ``LI`` micro-op of length 8 and count 3, the nop and the addi never on
   their own, and each once. The aligner is abstracted to its slot rules.
   The write order and queue then keep the pair's place, by the ordering
-  proofs. The proof is bounded to depth 8. The specimen slots can be split
+  proofs. The proof is bounded to depth 10. The specimen slots can be split
   over at most three groups, and with no stall the last of them leaves the
   decoder by step 5. The cover task reaches such a case at step 4. Beyond the
   depth only stalls are left, and a stall holds the decoder's state.
@@ -1255,9 +1260,9 @@ What each proof covers
   fence.i and fills driven freely under the rules below. Only the block's
   own line pointer is checked. The straddler's previous-line pointer is
   left free, so its half of inclusion rests on ``inclusion_a`` in
-  simulation. The proof is bounded to depth 17, and an entry on the
+  simulation. The proof is bounded to depth 19, and an entry on the
   tracked way can first be valid at step 15 (the cover task reaches an
-  eviction notice under such an entry there), so it covers the first two
+  eviction notice under such an entry there), so it covers the first four
   cycles of an entry's life only. Each further step took several minutes.
 - Nothing lost or duplicated: a group the write order accepts is written in
   the same cycle, each specimen is written once, and the queue gives each

@@ -85,9 +85,10 @@ build/tk_harness --elf sw/loops/crc32.elf --commits build/sw/crc32.commits --uoc
   --mispredict 0.05 --l2-latency 24 --rename-stall 0.3 --seed 11
 ```
 
-`.ci/run` installs what it needs and runs lint, test, elab and the mutants of
+`.ci/run` installs what it needs and runs lint, test, elab, the mutants of
 the units whose tests pass (`make mutants-ci`), each mutant against its own
-named test, and prints the time of each step with the load average.
+named test, and the formal proofs, and prints the time of each step with the
+load average. The proof tools are not installed by it.
 `make test` builds and runs its four parts under one make with `JOBS`
 slots, and Verilator's own make joins that job server, so the unit
 testbenches, the top-level harness and the seven parameter builds share the
@@ -192,11 +193,11 @@ below was printed by `make formal`, two proofs at a time.
 
 | property | proof | result | time |
 |---|---|---|---|
-| ordering of two addresses | `write_order-safe`, `queue-safe` | unbounded (k-induction) | 72 s, 26 s |
-| fused pair with an eliminated nop | `fusion-safe` | bounded, depth 8 | 91 s |
+| ordering of two addresses | `write_order-safe`, `queue-safe` | unbounded (k-induction) | 39 s, 15 s |
+| fused pair with an eliminated nop | `fusion-safe` | bounded, depth 10 | 92 s |
 | breakpoint pair: never from the cache | `write_order-safe` | unbounded (k-induction) | (above) |
-| breakpoint pair: earlier one delivered | `write_order-safe`, `queue-fair` | argued from two unbounded proofs | (above), 15 s |
-| inclusion | `inclusion-safe` | bounded, depth 17 | 293 s |
+| breakpoint pair: earlier one delivered | `write_order-safe`, `queue-fair` | argued from two unbounded proofs | (above), 9 s |
+| inclusion | `inclusion-safe` | bounded, depth 19 | 276 s |
 | nothing lost or duplicated | `write_order-safe`, `queue-safe` | unbounded (k-induction) | (above) |
 | delivery within a bound | `queue-fair` | unbounded (k-induction) | (above) |
 
@@ -347,7 +348,9 @@ or count pairs do not run on the netlist (doc/layout.rst).
   `make elab` and 409 s for `make mutants-ci` (24 rows killed, 5 counted
   from recorded proofs, 1 waived), at load averages of 1 to 8. The same
   steps took 1,133 s before the test flow was run under one parallel make.
-  No check was trimmed.
+  No check was trimmed. That run predates the formal proofs, which `.ci/run` now
+  runs last. Their proofs took 620 s in all in the last `make formal` run,
+  two at a time. `.ci/run` with them was not run.
 - The clock gate enables of the FTQ's resync flop and of the power part's
   legacy enable come from flops on the same edge, which `make elab` reports
   as two warnings.
@@ -374,11 +377,11 @@ or count pairs do not run on the netlist (doc/layout.rst).
   In a decode-bound loop that crosses a line (`pair_straddle`'s plain loop)
   the pair then forms 0 to 3 times per run. The loop's rate does not depend
   on it, and the test reaches the pair through a redirect.
-- Two of the formal proofs are bounded. Inclusion holds to depth 17, and
+- Two of the formal proofs are bounded. Inclusion holds to depth 19, and
   the first entry on the tracked instruction cache way can be valid at step
-  15, so the proof covers only two cycles of entries (its cover task
+  15, so the proof covers only four cycles of entries (its cover task
   reaches an eviction under such an entry at step 15). The fused pair holds
-  to depth 8. Deeper runs took too long for the proof budget.
+  to depth 10. Deeper runs took too long for the proof budget.
 - Eventual delivery of the earlier breakpoint specimen is argued from
   two proved properties (no deadlock between the paths, and the queue's
   bound), not proved as one. The direct bound from U1 to the queue write
