@@ -248,9 +248,9 @@ Micro-op cache unit testbench
 
 ``make test-uop-cache`` drives ``tk_uop_cache`` alone at four sizes (32x8,
 the shipped size, 8x4, 64x8 and 4x2) against its own model
-(dv/uop_cache). Its 55 tests run at ``SEED`` (54 at 8x4 and 4x2, where
-``bank_same_unbuffered`` is skipped and says so, because fewer than six
-sets share a parity). The random tests are checked by the model in every
+(dv/uop_cache). Its 56 tests run at ``SEED`` (54 at 8x4 and 4x2, where
+``bank_same_unbuffered`` and ``bank_same_one_buffered`` are skipped and say
+so, because too few sets share a parity). The random tests are checked by the model in every
 cycle, and a lookup that hits with no valid entry in the model is a stale
 delivery and fails the run.
 
@@ -323,9 +323,16 @@ These tests cover the prefix, replacement and line buffer rules:
        bank read with the new micro-ops; after fence.i the rebuilt line is
        read from its bank
    * - ``bank_same_unbuffered``
-     - six one-line entries in bank 0 read two per cycle in turn, which the
-       four-line buffer cannot hold, so the reads of a cycle are
-       serialized (0.90 to 1.10 blocks per cycle)
+     - six one-line entries of three micro-ops in bank 0 read two per cycle
+       in turn, which the four-line buffer cannot hold, so the reads of a
+       cycle are serialized (0.90 to 1.10 blocks per cycle)
+   * - ``bank_same_one_buffered``
+     - one entry of bank 0 read every other block stays buffered while the
+       blocks between cycle through six other lines of bank 0, so each
+       cycle's two reads meet in one bank with one line buffered (at least
+       0.80 pairs per cycle, which allows the buffered line to be read from
+       its bank again after four bank reads if a buffer hit does not
+       refresh it)
 
 The new rules changed five earlier tests. ``lookup_key_fields`` now expects
 a hit for an earlier end at a cut and a miss for a later one.

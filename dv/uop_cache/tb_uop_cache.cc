@@ -2809,6 +2809,14 @@ void test_buffer_write(Context& context) {
   run_list(context, "buffer_write_and_fence_i", code, items);
 }
 
+// Entries of three micro-ops, so that the packer takes two blocks per cycle
+// and the banks decide the rate
+Block bank_zero_block(Code& code, unsigned index) {
+  uint64_t w = kBase + 928 + 2 * index;
+  code.force(w, 4, {4, 4, 4});
+  return make_block(w, 4, 15, true);
+}
+
 // Six one-line entries whose lines all sit in bank 0 are read two per cycle
 // in turn. The buffer holds four, so no read finds its line there and the
 // two reads of each cycle are serialized.
@@ -2824,8 +2832,7 @@ void test_bank_same_unbuffered(Context& context) {
   std::vector<Item> items;
   for (unsigned i = 0; i < 6; ++i) {
     uint64_t w = kBase + 928 + 2 * i;
-    code.force_uniform(w, 2);
-    blocks.push_back(make_block(w, 4, 15, true));
+    blocks.push_back(bank_zero_block(code, i));
     build(items, blocks.back());
     items.push_back(probe_item(blocks.back().key(), Tri::kYes));
     items.push_back(expect_bank(0, unsigned(w & 1), "entry " + std::to_string(i)));
@@ -2840,6 +2847,43 @@ void test_bank_same_unbuffered(Context& context) {
     std::snprintf(text, sizeof text, "%.3f blocks per cycle, expected 0.90 to 1.10", blocks_per_cycle);
     if (blocks_per_cycle < 0.90 || blocks_per_cycle > 1.10)
       bench.report(std::string("six one-line entries in one bank: ") + text);
+    return std::string(text);
+  });
+}
+
+// One entry read every other block stays buffered, while the blocks between
+// cycle through six other lines of bank 0 that the buffer cannot keep. Each
+// cycle's pair then holds one buffered line and one bank read, which need
+// not wait for each other. If a buffer hit does not refresh a line, the
+// buffered entry is read from its bank again after four bank reads, so at
+// least 0.8 pairs per cycle are expected.
+void test_bank_same_one_buffered(Context& context) {
+  const std::string name = "bank_same_one_buffered";
+  if (!context.only.empty() && name.find(context.only) == std::string::npos) return;
+  if (kSets < 14) {
+    std::printf("%-34s skipped: %u sets give fewer than seven sets of one parity\n", name.c_str(), kSets);
+    return;
+  }
+  Code code(context.seed + 32);
+  std::vector<Block> blocks;
+  std::vector<Item> items;
+  for (unsigned i = 0; i < 7; ++i) {
+    blocks.push_back(bank_zero_block(code, i));
+    build(items, blocks.back());
+    items.push_back(probe_item(blocks.back().key(), Tri::kYes));
+    items.push_back(expect_bank(0, unsigned(blocks.back().window & 1), "entry " + std::to_string(i)));
+  }
+  const unsigned kPairs = 600;
+  for (unsigned i = 0; i < kPairs; ++i) {
+    items.push_back(routed(blocks[0], Block::kUoc));
+    items.push_back(routed(blocks[1 + i % 6], Block::kUoc));
+  }
+  items.push_back(marker(Item::kDrain));
+  run_list(context, name, code, items, nullptr, [=](Bench& bench) {
+    double pairs = rate(bench.stats, kPairs);
+    char text[96];
+    std::snprintf(text, sizeof text, "%.3f pairs per cycle, target 0.80", pairs);
+    if (pairs < 0.80) bench.report(std::string("a buffered line and a bank read in one bank: ") + text);
     return std::string(text);
   });
 }
@@ -3145,6 +3189,7 @@ int run_main(int argc, char** argv) {
   test_buffer_repeat(context);
   test_buffer_write(context);
   test_bank_same_unbuffered(context);
+  test_bank_same_one_buffered(context);
   random_tests(context);
 
   std::printf("test-uop-cache SETS=%u WAYS=%u seed %llu: %d of %d tests pass\n", kSets, kWays,

@@ -40,7 +40,7 @@ UOP_CACHE_KNOWN_FAILING += no_cut_pair_first
 # The unit builds a longer block as an entry of its own instead of replacing the shorter one:
 UOP_CACHE_KNOWN_FAILING += replace_longer replace_read_in_flight replace_invalidated replace_sfence
 # The unit has no line buffer, so every line is read from its bank:
-UOP_CACHE_KNOWN_FAILING += bank_same_buffered buffer_repeat buffer_write_and_fence_i
+UOP_CACHE_KNOWN_FAILING += bank_same_buffered bank_same_one_buffered buffer_repeat buffer_write_and_fence_i
 # The random runs draw prefixes, replacements and buffered rows, and meet all of the above:
 UOP_CACHE_KNOWN_FAILING += random_mix random_smooth random_invalidate random_thrash random_backpressure \
 	random_filter random_uoc_toggle

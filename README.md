@@ -159,7 +159,7 @@ timer saturated in the longest).
 | worst U1 to I1, cycles (bound 4) | 1 | 2 | 3 | 4 |
 
 `make test SEED=11` runs the reference model's self-check, the aligner
-testbench (40 tests), the micro-op cache testbench (55 tests at 32x8 and
+testbench (40 tests), the micro-op cache testbench (56 tests at 32x8 and
 64x8 sets by ways and 54 at 8x4 and 4x2, and nine pinned runs at seeds that
 once failed) and 145 top-level runs, which include seven parameter builds
 (micro-op cache 8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue 24), sixteen
@@ -206,7 +206,7 @@ within the clock everywhere else.
   replacing the shorter one, keeps a served block out only in the write
   slot, and has no line buffer. The tests of these rules fail and are listed
   in `KNOWN_FAILING_RUNS` (dv/tests.mk, five `prefix_` and `buffer_` runs)
-  and `UOP_CACHE_KNOWN_FAILING` (dv/uop_cache/uop_cache.mk, 21 unit tests),
+  and `UOP_CACHE_KNOWN_FAILING` (dv/uop_cache/uop_cache.mk, 22 unit tests),
   each with its reason.
 - The micro-op cache misses its share and data-read targets on every kernel
   (table above). We made three attempts: the bank and window budget of the
