@@ -330,9 +330,9 @@ These tests cover the prefix, replacement and line buffer rules:
      - one entry of bank 0 read every other block stays buffered while the
        blocks between cycle through six other lines of bank 0, so each
        cycle's two reads meet in one bank with one line buffered (at least
-       0.80 pairs per cycle, which allows the buffered line to be read from
-       its bank again after four bank reads if a buffer hit does not
-       refresh it)
+       0.78 pairs per cycle). A buffer hit need not refresh a line, and
+       then the buffered line is read from its bank again with every
+       fourth bank read, which gives 0.80
 
 The new rules changed five earlier tests. ``lookup_key_fields`` now expects
 a hit for an earlier end at a cut and a miss for a later one.
