@@ -90,7 +90,14 @@ unsigned Model::occupied(unsigned set) const {
 
 bool Model::is_candidate(unsigned seq) const {
   const Row& row = rows_[seq % kRows];
-  return row.valid && row.block.seq == seq && row.candidate != Tri::kNo;
+  return row.valid && row.block.seq == seq && candidate_of(row) != Tri::kNo;
+}
+
+// A block kept out at the window report may be a candidate after all when
+// its entry went before the unit's check
+Tri Model::candidate_of(const Row& row) const {
+  if (row.checked_out && entry_changed_since(row)) return Tri::kMaybe;
+  return row.candidate;
 }
 
 std::string Model::build_text() const {
@@ -371,7 +378,7 @@ void Model::build_uop(const Uop& uop) {
   }
   if (row.started) return;
   row.started = true;
-  if (row.candidate == Tri::kNo || stopped_) return;
+  if (candidate_of(row) == Tri::kNo || stopped_) return;
   if (build_ || now_ <= settle_after_) {
     if (!capture_settled()) ++stats.ambiguous_starts;
     return;
@@ -380,7 +387,7 @@ void Model::build_uop(const Uop& uop) {
   build_->seq = uop.seq;
   build_->row = row;
   build_->uops.push_back(uop);
-  if (row.candidate == Tri::kMaybe) drop_build(Tri::kMaybe, "open candidate", false);
+  if (candidate_of(row) == Tri::kMaybe) drop_build(Tri::kMaybe, "open candidate", false);
   if (entry_changed_since(row)) drop_build(Tri::kMaybe, "entry changed after the check", false);
   apply_marks();
   if (uop.exc != kExcNone) drop_build(Tri::kYes, "exception", uop.exc != kExcPartial);
@@ -401,7 +408,7 @@ void Model::build_done(unsigned seq) {
   }
   if (row.started) return;
   row.started = true;
-  if (row.candidate == Tri::kNo || stopped_) return;
+  if (candidate_of(row) == Tri::kNo || stopped_) return;
   if (build_ || now_ <= settle_after_) {
     if (!capture_settled()) ++stats.ambiguous_starts;
     return;
@@ -410,7 +417,7 @@ void Model::build_done(unsigned seq) {
   build_ = Build{};
   build_->seq = seq;
   build_->row = row;
-  if (row.candidate == Tri::kMaybe) drop_build(Tri::kMaybe, "open candidate", false);
+  if (candidate_of(row) == Tri::kMaybe) drop_build(Tri::kMaybe, "open candidate", false);
   if (entry_changed_since(row)) drop_build(Tri::kMaybe, "entry changed after the check", false);
   ++stats.captures;
   finish_build();
@@ -521,9 +528,13 @@ bool Model::build_hit_by_notice(const Notice& notice, Tri& how) const {
   return how != Tri::kNo;
 }
 
+// The entries of a set whose victims are open may leave in the next cycles
 void Model::make_unsure(unsigned set) {
   for (auto& [key, entry] : entries_)
-    if (set_of(key.window) == set) entry.sure = false;
+    if (set_of(key.window) == set) {
+      entry.sure = false;
+      changed_at_[key] = now_;
+    }
 }
 
 // CYCLE END

@@ -265,6 +265,7 @@ class Model {
   bool key_settled(const Key& key) const;
   void check_at_aligner(Row& row);
   bool entry_changed_since(const Row& row) const;
+  Tri candidate_of(const Row& row) const;
 
   unsigned sets_, ways_;
   uint64_t now_ = 0;
