@@ -248,7 +248,7 @@ Micro-op cache unit testbench
 
 ``make test-uop-cache`` drives ``tk_uop_cache`` alone at four sizes (32x8,
 the shipped size, 8x4, 64x8 and 4x2) against its own model
-(dv/uop_cache). Its 56 tests run at ``SEED`` (54 at 8x4 and 4x2, where
+(dv/uop_cache). Its 57 tests run at ``SEED`` (55 at 8x4 and 4x2, where
 ``bank_same_unbuffered`` and ``bank_same_one_buffered`` are skipped and say
 so, because too few sets share a parity). The random tests are checked by the model in every
 cycle, and a lookup that hits with no valid entry in the model is a stale
@@ -351,7 +351,11 @@ or (one in four) at the first instruction of a pair or the first halfword
 of a 32-bit instruction, and starts its loop again behind them. This gives
 prefix hits, replacements when the whole block comes back, blocks with no
 cut and re-reads of buffered lines. A random test fails when it saw no
-prefix hit, no replacement or no line read from the buffer.
+prefix hit or no line read from the buffer. A replacement needs the shorter
+block built before the longer one, which one run may not draw, so
+``random_replacements`` fails when the seven random runs together saw none.
+A block that the reuse filter may have kept out counts only towards the
+upper bound of ``no_cut_o``.
 
 Where the model leaves a choice to the unit it widens its expectation
 rather than guess. We use this in two places:

@@ -2908,7 +2908,9 @@ struct RandomConfig {
   unsigned prefix = 60;          // blocks cut short at a cut or inside an instruction, per thousand
 };
 
-void random_test(Context& context, const RandomConfig& config, unsigned index) {
+// Replacements need a shorter block built before the longer one, which a
+// single run may not draw, so they are required of the random runs together
+void random_test(Context& context, const RandomConfig& config, unsigned index, uint64_t& replacements) {
   if (!context.only.empty() && std::string(config.name).find(context.only) == std::string::npos) return;
   uint64_t seed = context.seed * 7919 + index;
   std::mt19937_64 random(seed);
@@ -3092,11 +3094,11 @@ void random_test(Context& context, const RandomConfig& config, unsigned index) {
   const Stats& s = bench.stats;
   const uc::ModelStats& m = bench.model().stats;
   // Evidence that the run drew what it is for
-  if (config.prefix && (s.prefix_hits == 0 || m.replacements == 0 || s.lines_read == s.bank_reads)) {
+  replacements += m.replacements;
+  if (config.prefix && (s.prefix_hits == 0 || s.lines_read == s.bank_reads)) {
     bench.report("drew " + std::to_string(cut_short) + " blocks cut short but saw " +
-                 std::to_string(s.prefix_hits) + " prefix hits, " + std::to_string(m.replacements) +
-                 " replacements and " + std::to_string(s.lines_read - s.bank_reads) +
-                 " lines read from the buffer");
+                 std::to_string(s.prefix_hits) + " prefix hits and " +
+                 std::to_string(s.lines_read - s.bank_reads) + " lines read from the buffer");
     good = false;
   }
   std::printf("%-34s %s (seed %llu, %llu cycles, %llu lookups, %llu hits, %llu reads, %llu legacy, "
@@ -3139,7 +3141,14 @@ void random_tests(Context& context) {
       {"random_uoc_toggle", 6, 3, 40, 8, 2, 1, 1, 6, 10, 12000, stalls, 0, 6},
   };
   unsigned index = 0;
-  for (const RandomConfig& config : configs) random_test(context, config, index++);
+  uint64_t replacements = 0;
+  for (const RandomConfig& config : configs) random_test(context, config, index++, replacements);
+  if (context.only.empty() || std::string("random_replacements").find(context.only) != std::string::npos) {
+    bool good = replacements > 0;
+    std::printf("%-34s %s (%llu replacements in the random runs)\n", "random_replacements", good ? "pass" : "FAIL",
+                (unsigned long long)replacements);
+    context.result.add("random_replacements", good);
+  }
 }
 
 int run_main(int argc, char** argv) {

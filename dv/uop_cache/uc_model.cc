@@ -160,7 +160,9 @@ void Model::check_at_aligner(Row& row) {
   bool no_cut = entry && entry->end() > key.end && !entry->is_cut(key.end);
   bool eligible = row.candidate != Tri::kNo;
   if (served) ++stats.served_legacy;
-  if (no_cut && settled && eligible && !row.block.ends_inside) ++stats.no_cut_min;
+  // A block that the filter may keep out need not be counted
+  bool certain = row.candidate == Tri::kYes;
+  if (no_cut && settled && certain && !row.block.ends_inside) ++stats.no_cut_min;
   if (no_cut || !settled) ++stats.no_cut_max;
   if (!eligible) return;
   if ((served || no_cut) && settled) {

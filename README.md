@@ -159,8 +159,8 @@ timer saturated in the longest).
 | worst U1 to I1, cycles (bound 4) | 1 | 2 | 3 | 4 |
 
 `make test SEED=11` runs the reference model's self-check, the aligner
-testbench (40 tests), the micro-op cache testbench (56 tests at 32x8 and
-64x8 sets by ways and 54 at 8x4 and 4x2, and nine pinned runs at seeds that
+testbench (40 tests), the micro-op cache testbench (57 tests at 32x8 and
+64x8 sets by ways and 55 at 8x4 and 4x2, and nine pinned runs at seeds that
 once failed) and 145 top-level runs, which include seven parameter builds
 (micro-op cache 8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue 24), sixteen
 tests of the two-block legacy path, eleven tests of prefix hits,
