@@ -380,9 +380,9 @@ Micro-op cache unit testbench
 
 ``make test-uop-cache`` drives ``tk_uop_cache`` alone at four sizes (32x8,
 the shipped size, 8x4, 64x8 and 4x2) against its own model
-(dv/uop_cache). Its 55 tests run at ``SEED`` (54 at 8x4 and 4x2, where
-``bank_same_unbuffered`` is skipped and says so, because fewer than six
-sets share a parity). The random tests are checked by the model in every
+(dv/uop_cache). Its 57 tests run at ``SEED`` (55 at 8x4 and 4x2, where
+``bank_same_unbuffered`` and ``bank_same_one_buffered`` are skipped and say
+so, because too few sets share a parity). The random tests are checked by the model in every
 cycle, and a lookup that hits with no valid entry in the model is a stale
 delivery and fails the run.
 
@@ -455,9 +455,16 @@ These tests cover the prefix, replacement and line buffer rules:
        bank read with the new micro-ops; after fence.i the rebuilt line is
        read from its bank
    * - ``bank_same_unbuffered``
-     - six one-line entries in bank 0 read two per cycle in turn, which the
-       four-line buffer cannot hold, so the reads of a cycle are
-       serialized (0.90 to 1.10 blocks per cycle)
+     - six one-line entries of three micro-ops in bank 0 read two per cycle
+       in turn, which the four-line buffer cannot hold, so the reads of a
+       cycle are serialized (0.90 to 1.10 blocks per cycle)
+   * - ``bank_same_one_buffered``
+     - one entry of bank 0 read every other block stays buffered while the
+       blocks between cycle through six other lines of bank 0, so each
+       cycle's two reads meet in one bank with one line buffered (at least
+       0.78 pairs per cycle). A buffer hit need not refresh a line, and
+       then the buffered line is read from its bank again with every
+       fourth bank read, which gives 0.80
 
 The new rules changed five earlier tests. ``lookup_key_fields`` now expects
 a hit for an earlier end at a cut and a miss for a later one.
@@ -476,7 +483,11 @@ or (one in four) at the first instruction of a pair or the first halfword
 of a 32-bit instruction, and starts its loop again behind them. This gives
 prefix hits, replacements when the whole block comes back, blocks with no
 cut and re-reads of buffered lines. A random test fails when it saw no
-prefix hit, no replacement or no line read from the buffer.
+prefix hit or no line read from the buffer. A replacement needs the shorter
+block built before the longer one, which one run may not draw, so
+``random_replacements`` fails when the seven random runs together saw none.
+A block that the reuse filter may have kept out counts only towards the
+upper bound of ``no_cut_o``.
 
 Where the model leaves a choice to the unit it widens its expectation
 rather than guess. We use this in two places:
