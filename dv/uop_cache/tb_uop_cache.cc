@@ -119,7 +119,7 @@ Bits from_port(const VlWide<N>& port, unsigned width) {
 constexpr unsigned kUopBits = 134;
 constexpr unsigned kKeyBits = 60;
 constexpr unsigned kHitBits = 38;
-constexpr unsigned kReadBits = 23;
+constexpr unsigned kReadBits = 27;
 constexpr unsigned kFetchBits = 155;
 constexpr unsigned kWindowBits = 434;
 
@@ -203,7 +203,7 @@ HitInfo get_hit(const Bits& bits, unsigned slot) {
   return info;
 }
 
-void put_read(Bits& bits, unsigned slot, unsigned seq, unsigned set, const HitInfo& info) {
+void put_read(Bits& bits, unsigned slot, unsigned seq, unsigned set, const HitInfo& info, unsigned end) {
   Writer w(bits, (slot + 1) * kReadBits);
   w.put(6, seq);
   w.put(6, set);
@@ -211,6 +211,7 @@ void put_read(Bits& bits, unsigned slot, unsigned seq, unsigned set, const HitIn
   w.put(3, info.way[2]);
   w.put(3, info.way[1]);
   w.put(3, info.way[0]);
+  w.put(4, end);
 }
 
 // BLOCKS AND CODE
@@ -553,6 +554,8 @@ class Bench {
     uint64_t window_due = 0;
     bool window_sent = false;
     uint64_t window_cycle = 0;
+    bool taken_sent = false;  // stage P took it
+    uint64_t taken_cycle = 0;
     std::vector<Uop> uops;
     size_t emitted = 0;
     bool after_uoc = false;
@@ -697,6 +700,9 @@ class Bench {
     top_->read_valid_i = 0;
     top_->legacy_valid_i = 0;
     top_->window_valid_i = 0;
+    top_->taken_valid_i = 0;
+    top_->taken_seq_i = 0;
+    top_->taken_carry_i = 0;
     top_->build_valid_i = 0;
     top_->build_done_valid_i = 0;
     top_->build_done_seq_i = 0;
@@ -849,7 +855,9 @@ class Bench {
       u1();
     }
 
-    // Window leaving the instruction cache
+    // Window leaving the instruction cache, and the oldest window not yet
+    // taken by stage P
+    if (!events_.flush) take_at_p();
     if (!events_.flush && !hold_windows_) send_window();
 
     // Decoder group
@@ -1056,7 +1064,7 @@ class Bench {
       next_seq_ = (next_seq_ + 1) % uc::kSeqModulo;
       flight.uoc = uoc;
       if (uoc) {
-        put_read(reads, read_slot, flight.seq, model_.set_of(block.window), info);
+        put_read(reads, read_slot, flight.seq, model_.set_of(block.window), info, block.end);
         read_valid |= 1u << read_slot;
         ++read_slot;
         flight.expect = expect->entry->uops;
@@ -1155,6 +1163,23 @@ class Bench {
     put_fetch_fields(w, flight);
   }
 
+  // STAGE P
+  // Stage P takes a legacy block in the cycle after its window and reports
+  // the carry-in it found. Its first micro-op reaches the unit four cycles
+  // later at the earliest, after X, D1, D2 and the queue.
+  void take_at_p() {
+    for (Flight& flight : flights_) {
+      if (flight.uoc || flight.taken_sent) continue;
+      if (!flight.window_sent || flight.window_cycle + 1 > cycle_) return;
+      flight.taken_sent = true;
+      flight.taken_cycle = cycle_;
+      top_->taken_valid_i = 1;
+      top_->taken_seq_i = flight.seq;
+      top_->taken_carry_i = flight.block.carry;
+      return;
+    }
+  }
+
   // WINDOW REPORT
   void send_window() {
     for (Flight& flight : flights_) {
@@ -1223,6 +1248,7 @@ class Bench {
     while (index < flights_.size() && dones < 2) {
       Flight& flight = flights_[index];
       if (flight.uoc || !flight.window_sent || flight.window_cycle + 3 > cycle_) break;
+      if (!flight.taken_sent || flight.taken_cycle + 4 > cycle_) break;
       if (index > 0 && !settings.group_two_blocks) break;
       bool starts = flight.emitted == 0;
       bool candidate = model_.is_candidate(flight.seq);

@@ -31,6 +31,10 @@ module tb_uop_cache
     input logic    window_valid_i,
     input window_t window_i,
 
+    input logic taken_valid_i,
+    input seq_t taken_seq_i,
+    input logic taken_carry_i,
+
     input logic [DECODE_WIDTH-1:0] build_valid_i,
     input uop_t [DECODE_WIDTH-1:0] build_uop_i,
     input logic [             1:0] build_done_valid_i,
@@ -66,7 +70,7 @@ module tb_uop_cache
   localparam int unsigned UOP_BITS = 134;
   localparam int unsigned KEY_BITS = 60;
   localparam int unsigned HIT_BITS = 38;
-  localparam int unsigned READ_BITS = 23;
+  localparam int unsigned READ_BITS = 27;
   localparam int unsigned FETCH_BITS = 155;
   localparam int unsigned WINDOW_T_BITS = 434;
 
@@ -96,6 +100,9 @@ module tb_uop_cache
   window_t [FETCH_WIDTH-1:0] window;
   logic    [ DONE_WIDTH-1:0] build_done_valid;
   seq_t    [ DONE_WIDTH-1:0] build_done_seq;
+  logic    [FETCH_WIDTH-1:0] taken_valid;
+  seq_t    [FETCH_WIDTH-1:0] taken_seq;
+  logic    [FETCH_WIDTH-1:0] taken_carry;
 
   always_comb begin
     window_valid = '0;
@@ -106,6 +113,12 @@ module tb_uop_cache
     build_done_seq = '0;
     build_done_valid[1:0] = build_done_valid_i;
     build_done_seq[1:0] = build_done_seq_i;
+    taken_valid = '0;
+    taken_seq = '0;
+    taken_carry = '0;
+    taken_valid[0] = taken_valid_i;
+    taken_seq[0] = taken_seq_i;
+    taken_carry[0] = taken_carry_i;
   end
 
   tk_uop_cache #(
@@ -134,6 +147,9 @@ module tb_uop_cache
       .legacy_stale_i    (2'b00),
       .window_valid_i    (window_valid),
       .window_i          (window),
+      .taken_valid_i     (taken_valid),
+      .taken_seq_i       (taken_seq),
+      .taken_carry_i     (taken_carry),
       .build_valid_i     (build_valid_i),
       .build_uop_i       (build_uop_i),
       .build_done_valid_i(build_done_valid),
