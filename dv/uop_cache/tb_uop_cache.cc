@@ -1176,6 +1176,7 @@ class Bench {
       top_->taken_valid_i = 1;
       top_->taken_seq_i = flight.seq;
       top_->taken_carry_i = flight.block.carry;
+      trace("stage P takes " + std::to_string(flight.seq) + (flight.block.carry ? " with carry-in" : ""));
       return;
     }
   }
