@@ -225,16 +225,6 @@ param-runs: $(PARAM_STATUS)
 # is printed as well, so that a mended fault is seen and the run taken off
 # this list.
 KNOWN_FAILING_RUNS :=
-# A block ending at a cached pair's first instruction is built and then served with the lui alone
-KNOWN_FAILING_RUNS += test-prefix_pair_first
-# A block ending at a nop that the entry eliminates is built and then served with the NOP micro-op
-KNOWN_FAILING_RUNS += test-prefix_nop_end
-# The prefix and the whole block need four lines as two entries, so the prefix is rarely cached
-KNOWN_FAILING_RUNS += test-prefix_one_line
-# The prefix never hits the whole block's entry, so no prefix, whole block and straddler run from the cache
-KNOWN_FAILING_RUNS += test-prefix_straddle_end
-# There is no line buffer, so every line of the loop is read from its bank
-KNOWN_FAILING_RUNS += test-buffer_one_bank
 
 # The runs go through a second make, which takes JOBS slots when no job
 # server runs above it. The harness is the first prerequisite, so that under

@@ -31,19 +31,7 @@ UOP_CACHE_PINNED := \
 # Tests that fail on a fault listed in the README's known issues, one reason
 # each. A size whose every failing test is listed does not fail the target,
 # and a listed test that passes is printed so that it can be taken off.
-# The unit keys entries by their end, so a prefix misses or is built again:
-UOP_CACHE_KNOWN_FAILING := lookup_key_fields prefix_hits prefix_carry_out two_block_carry
-# The unit captures a block that an entry serves and drops it in the write slot:
-UOP_CACHE_KNOWN_FAILING += duplicate_dropped taken_flag_key
-# The unit builds a block that ends at no cut of a longer entry and never pulses no_cut_o:
-UOP_CACHE_KNOWN_FAILING += no_cut_pair_first
-# The unit builds a longer block as an entry of its own instead of replacing the shorter one:
-UOP_CACHE_KNOWN_FAILING += replace_longer replace_read_in_flight replace_invalidated replace_sfence
-# The unit has no line buffer, so every line is read from its bank:
-UOP_CACHE_KNOWN_FAILING += bank_same_buffered bank_same_one_buffered buffer_repeat buffer_write_and_fence_i
-# The random runs draw prefixes, replacements and buffered rows, and meet all of the above:
-UOP_CACHE_KNOWN_FAILING += random_mix random_smooth random_invalidate random_thrash random_backpressure \
-	random_filter random_uoc_toggle
+UOP_CACHE_KNOWN_FAILING :=
 
 uop_cache_sets = $(word 1,$(subst x, ,$(1)))
 uop_cache_ways = $(word 2,$(subst x, ,$(1)))
