@@ -702,11 +702,10 @@ for a bounded depth of "Confidence (or not) in bounded proofs".
 - Counter abstraction. The FTQ is reduced to a count of blocks in flight
   (at most ``FTQ_ENTRIES``) and the two paths to FIFOs of sequence numbers.
   In the fair task of the write order every wait of the environment is a
-  counter with an assumed limit: the queue's room every other cycle, I1
-  allowed at least one cycle in four, an offered I1 slot taken within three
-  offers, a group within a cycle of a block being ready, a block ended
-  within two groups and a group held until taken. The queue's fair task has
-  rename ready in every cycle.
+  counter with an assumed limit (``FAIR_WAIT``, 0 in ``make formal``): the
+  queue's room, the wake of I1, the take of an offered I1 slot, a group
+  once a block is ready, and the groups a block takes. The queue's fair
+  task has rename ready in every cycle.
 - Cut points. The inclusion proof frees the outputs of the data banks and
   packer (``u_data``) and of the reuse filter (``u_filter``), so pins,
   bank readiness and filter bits take any value.
@@ -725,7 +724,7 @@ Properties and results
 
 The times are wall clock, as ``make formal`` printed them with two proofs
 running at once on a machine shared with other jobs. Together they add up
-to 620 s.
+to 730 s.
 
 .. list-table::
    :header-rows: 1
@@ -741,25 +740,25 @@ to 620 s.
      - ``write_order-safe``
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 3
-     - 39 s
+     - 43 s
    * -
      - ``queue_order_a``
      - ``queue-safe``
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 3
-     - 15 s
+     - 21 s
    * - ordering across a fused pair with an eliminated nop
      - ``fused_order_a``, ``fused_count_a``, ``fused_hidden_a``, ``fused_once_a``
      - ``fusion-safe``
      - BMC (abc bmc3)
      - bounded, depth 10
-     - 92 s
+     - 100 s
    * -
      - ``pair_after_first_c``, ``pair_with_first_c`` (covers)
      - ``fusion-cover``
      - smtbmc, bitwuzla
      - reached within depth 10
-     - 12 s
+     - 15 s
    * - breakpoint pair, never from the micro-op cache
      - ``bkpt_never_cached_a``
      - ``write_order-safe``
@@ -767,23 +766,29 @@ to 620 s.
      - unbounded, induction depth 3
      - (above)
    * - breakpoint pair, earlier instruction delivered
-     - ``owner_progress_a``, ``owner_progress_uoc_a``, ``queue_bound_a``
-     - ``write_order-safe``, ``queue-fair``
+     - ``first_written_bound_a`` (24 cycles), ``queue_bound_a``
+     - ``write_order-fair``, ``queue-fair``
+     - PDR (abc pdr), k-induction (smtbmc, yices)
+     - unbounded, in a prompt environment (see below)
+     - 10 s, 9 s
+   * - no deadlock between the paths
+     - ``owner_progress_a``, ``owner_progress_uoc_a``
+     - ``write_order-safe``
      - k-induction (smtbmc, yices)
-     - unbounded, induction depth 3 (argued from the two, see below)
-     - (above), 9 s
+     - unbounded, induction depth 3
+     - (above)
    * - inclusion
      - ``inclusion_hit_a``, ``inclusion_tags_a``
      - ``inclusion-safe``
      - BMC (smtbmc, bitwuzla)
      - bounded, depth 19
-     - 276 s
+     - 331 s
    * -
      - ``evicted_under_entry_c`` (cover)
      - ``inclusion-cover``
      - smtbmc, bitwuzla
      - reached within depth 17
-     - 177 s
+     - 201 s
    * - nothing lost or duplicated
      - ``accepted_written_a``, ``written_once_a``, ``queue_once_a``, ``queue_written_a``
      - ``write_order-safe``, ``queue-safe``
@@ -821,14 +826,19 @@ What each proof covers
 - The breakpoint pair covers the write order: the armed specimen's block is
   legacy-only, as the FTQ marks a block with an armed address, and its
   micro-op is never written from the micro-op cache (``bkpt_never_cached_a``).
-  That the earlier specimen is eventually delivered is not proved as one
-  property. ``owner_progress_a`` shows that the path holding the oldest
-  unwritten block is never held off by the other path, and ``queue-fair``
-  that a written micro-op reaches rename within 5 cycles. With paths that
-  answer, these two deliver it. A direct bound of 128 cycles from U1 to the
-  queue write (task ``fair`` of ``write_order.sby``, PDR under the counter
-  abstractions above, assuming the safe task's invariants) ran for
-  32 minutes without an answer and is not part of ``make formal``.
+  That the earlier specimen is eventually delivered is proved as a bound:
+  it is written within 24 cycles of U1 (``first_written_bound_a``,
+  ``write_order-fair``) and then taken by rename within 5 cycles
+  (``queue-fair``). The bound holds only in an environment that answers at
+  once: the queue has room in every cycle, I1 is allowed and takes every
+  offered block, each path offers a group in every cycle it holds a block,
+  every group ends a block and a group is held until taken. The fair task
+  assumes the invariants that the safe task proves, because it only narrows
+  that task's environment. With waits of one cycle allowed (and a bound of
+  64 or 128 cycles) PDR did not finish within 32 minutes, so for slower
+  paths eventual delivery rests on ``owner_progress_a`` (the path holding
+  the oldest unwritten block is never held off by the other path) and the
+  queue's bound.
   The FTQ's breakpoint compare is left out.
 - Inclusion covers ``tk_uop_cache`` (tags, build, in-flight table) with the
   instruction cache reduced to one tracked way and its eviction notices,

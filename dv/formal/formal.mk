@@ -4,7 +4,7 @@
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 900
-FORMAL_PROOFS := inclusion-safe inclusion-cover fusion-safe write_order-safe queue-safe queue-fair fusion-cover
+FORMAL_PROOFS := inclusion-safe inclusion-cover fusion-safe write_order-safe write_order-fair queue-safe queue-fair fusion-cover
 FORMAL_SOURCES := $(wildcard dv/formal/fv_*.sv dv/formal/*.sby) $(RTL_SOURCES) rtl/tk_assert.svh
 
 # An option or engine line may belong to one task ("fair: mode prove").

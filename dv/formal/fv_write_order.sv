@@ -4,7 +4,8 @@ module fv_write_order
 #(
     parameter int unsigned FTQ_ENTRIES = 4,
     parameter int unsigned UC_SETS_P = 4,
-    parameter int unsigned BOUND = 128  // cycles from U1 to the queue write for the fair task
+    parameter int unsigned BOUND = 24,  // cycles from U1 to the queue write for the fair task
+    parameter logic [1:0] FAIR_WAIT = 2'd0  // cycles each wait of the fair task may last
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -537,8 +538,15 @@ module fv_write_order
   // FAIRNESS
   // Counter abstractions of the waits the environment may impose: the
   // queue's room, the wake of I1, the instruction cache take and each path's
-  // groups all come within a few cycles, a block ends within two groups, and
-  // a group is held until it is taken.
+  // groups come within FAIR_WAIT cycles, a block ends within FAIR_WAIT + 1
+  // groups, and a group is held until it is taken. FAIR_WAIT is 0 because
+  // PDR did not finish the bound at 1.
+  localparam logic [1:0] READY_WAIT = FAIR_WAIT;
+  localparam logic [1:0] ALLOW_WAIT = FAIR_WAIT;
+  localparam logic [1:0] FETCH_WAIT = FAIR_WAIT;
+  localparam logic [1:0] GROUP_WAIT = FAIR_WAIT;
+  localparam logic [1:0] BLOCK_GROUPS = FAIR_WAIT;
+
   logic [1:0] ready_wait_q;
   logic [1:0] allow_wait_q;
   logic [1:0] fetch_wait_q;
@@ -586,9 +594,9 @@ module fv_write_order
   end
 
   always_comb begin
-    assume (ready_wait_q < 2'd1 || wr_ready_i);
-    assume (allow_wait_q < 2'd3 || i1_allow_i);
-    assume (fetch_wait_q < 2'd2 || !fetch_valid[0] || fetch_take_i[0]);
+    assume (ready_wait_q < READY_WAIT || wr_ready_i);
+    assume (allow_wait_q < ALLOW_WAIT || i1_allow_i);
+    assume (fetch_wait_q < FETCH_WAIT || !fetch_valid[0] || fetch_take_i[0]);
     // A group that is not taken is offered again
     if (dec_held_q) begin
       assume (dec_group);
@@ -596,10 +604,10 @@ module fv_write_order
     if (pack_held_q) begin
       assume (pack_valid_i);
     end
-    assume (dec_wait_q < 2'd1 || legacy_count_q == '0 || dec_group);
-    assume (pack_wait_q < 2'd1 || uoc_count_q == '0 || pack_valid_i);
-    assume (dec_groups_q < 2'd1 || !dec_group || dec_done_i != '0);
-    assume (pack_groups_q < 2'd1 || !pack_valid_i || pack_done_i != '0);
+    assume (dec_wait_q < GROUP_WAIT || legacy_count_q == '0 || dec_group);
+    assume (pack_wait_q < GROUP_WAIT || uoc_count_q == '0 || pack_valid_i);
+    assume (dec_groups_q < BLOCK_GROUPS || !dec_group || dec_done_i != '0);
+    assume (pack_groups_q < BLOCK_GROUPS || !pack_valid_i || pack_done_i != '0);
   end
 `endif
 

@@ -183,11 +183,11 @@ below was printed by `make formal`, two proofs at a time.
 
 | property | proof | result | time |
 |---|---|---|---|
-| ordering of two addresses | `write_order-safe`, `queue-safe` | unbounded (k-induction) | 39 s, 15 s |
-| fused pair with an eliminated nop | `fusion-safe` | bounded, depth 10 | 92 s |
+| ordering of two addresses | `write_order-safe`, `queue-safe` | unbounded (k-induction) | 43 s, 21 s |
+| fused pair with an eliminated nop | `fusion-safe` | bounded, depth 10 | 100 s |
 | breakpoint pair: never from the cache | `write_order-safe` | unbounded (k-induction) | (above) |
-| breakpoint pair: earlier one delivered | `write_order-safe`, `queue-fair` | argued from two unbounded proofs | (above), 9 s |
-| inclusion | `inclusion-safe` | bounded, depth 19 | 276 s |
+| breakpoint pair: earlier one delivered | `write_order-fair`, `queue-fair` | unbounded (PDR, k-induction), in an environment that answers at once | 10 s, 9 s |
+| inclusion | `inclusion-safe` | bounded, depth 19 | 331 s |
 | nothing lost or duplicated | `write_order-safe`, `queue-safe` | unbounded (k-induction) | (above) |
 | delivery within a bound | `queue-fair` | unbounded (k-induction) | (above) |
 
@@ -288,7 +288,7 @@ within the clock everywhere else.
   from recorded proofs, 1 waived), at load averages of 1 to 8. The same
   steps took 1,133 s before the test flow was run under one parallel make.
   No check was trimmed. That run predates the formal proofs, which `.ci/run` now
-  runs last. Their proofs took 620 s in all in the last `make formal` run,
+  runs last. Their proofs took 730 s in all in the last `make formal` run,
   two at a time. `.ci/run` with them was not run.
 - The clock gate enables of the FTQ's resync flop and of the power part's
   legacy enable come from flops on the same edge, which `make elab` reports
@@ -322,10 +322,12 @@ within the clock everywhere else.
   15, so the proof covers only four cycles of entries (its cover task
   reaches an eviction under such an entry at step 15). The fused pair holds
   to depth 10. Deeper runs took too long for the proof budget.
-- Eventual delivery of the earlier breakpoint specimen is argued from
-  two proved properties (no deadlock between the paths, and the queue's
-  bound), not proved as one. The direct bound from U1 to the queue write
-  did not finish under PDR (doc/test_plan.rst, "Formal proofs").
+- Eventual delivery of the earlier breakpoint specimen is proved only in
+  an environment that answers at once (queue room, I1 and each path's
+  groups in every cycle). With waits of one cycle allowed, PDR did not
+  finish, and for slower paths delivery rests on two proved properties (no
+  deadlock between the paths, and the queue's bound) (doc/test_plan.rst,
+  "Formal proofs").
 - Inclusion is proved for a block's own line only. The straddler's
   previous-line pointer is left free in that proof and is checked by
   `inclusion_a` in simulation. The concurrent forms of the proofs run in
