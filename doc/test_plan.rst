@@ -834,11 +834,12 @@ What each proof covers
   offered block, each path offers a group in every cycle it holds a block,
   every group ends a block and a group is held until taken. The fair task
   assumes the invariants that the safe task proves, because it only narrows
-  that task's environment. With waits of one cycle allowed (and a bound of
-  64 or 128 cycles) PDR did not finish within 32 minutes, so for slower
-  paths eventual delivery rests on ``owner_progress_a`` (the path holding
-  the oldest unwritten block is never held off by the other path) and the
-  queue's bound.
+  that task's environment. With waits of up to three cycles PDR did not
+  finish (a run with a 128-cycle bound was stopped after 32 minutes), nor
+  with waits of one cycle and a 64-cycle bound (stopped after 5 minutes).
+  For slower paths eventual delivery therefore rests on ``owner_progress_a``
+  (the path holding the oldest unwritten block is never held off by the
+  other path) and the queue's bound.
   The FTQ's breakpoint compare is left out.
 - Inclusion covers ``tk_uop_cache`` (tags, build, in-flight table) with the
   instruction cache reduced to one tracked way and its eviction notices,
