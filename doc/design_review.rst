@@ -214,21 +214,26 @@ without their end and serves blocks by prefix.
      - missed data corruption
      - A generation monitor bound into the testbench, and a snoop program
        with a rewritable instruction in every window.
-     - the stale-delivery monitor and the snoop rewrite program
-       (doc/test_plan.rst)
+     - the generation monitor in every ``make test`` run, and the cases
+       ``uoc_snoop_rewrite`` and ``uoc_evict_fused`` (doc/test_plan.rst,
+       "Stale delivery" and "Planted faults")
    * - R20
      - The targets would rest on stimulus chosen after the results were
        seen.
      - measurement
      - Target runs with a branch predictor's wrong paths, measured on the
        tree before the change, per loss class, beside the stress runs.
-     - the kernel target runs (``kernel-NAME-uoc`` and ``upc-NAME`` in
-       ``make test``)
+     - the ``kernel-NAME-target`` and ``kernel-NAME-target-uoc`` runs of
+       ``make test``, measured before and after the change (see "Micro-op
+       cache figures")
    * - R21
      - collatz's loop of 1 + 4 micro-ops in two blocks cannot pass 5.0
        micro-ops per cycle at two blocks per cycle.
      - target miss
-     - Listed as a known issue. No third lookup per cycle is added.
+     - Listed as a known issue. No third lookup per cycle is added. The
+       ``upc-collatz`` figure (5.52 after the change) is the average over
+       every hit run of 32 cycles or more, so it passes 5.5 although this
+       loop alone cannot. It is not a figure of the loop.
      - ``make test`` run ``upc-collatz``
    * - C1
      - Entry A (not taken, dangling halfword in line L) hits and U1 holds its
@@ -1040,3 +1045,244 @@ model. What is left on collatz, crc32 and strings is mostly cached code that
 missed or was not probed, which points at the window budget (C5, C8) and at
 the sequential blocks that legacy mode does not look up. On fusion and nops
 the wrong-path class is the largest that remains (8.0% and 5.6%).
+
+After prefix hits, served blocks and the line buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The same runs on the tree that keys entries without their end, serves
+blocks by prefix, keeps served blocks out of the build buffer, replaces a
+shorter entry and reads through the line buffer (``make test SEED=11``,
+printed by ``dv/harness/targets.sh``). Every run passed. The columns are
+those of the baseline above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - share, stress
+     - reads off, on, stress
+     - fewer reads, stress
+     - share, target
+     - reads off, on, target
+     - fewer reads, target
+   * - collatz
+     - 75.1%
+     - 462.1, 206.6
+     - 55.3%
+     - 86.5%
+     - 431.3, 33.8
+     - 92.2%
+   * - compressed
+     - 85.0%
+     - 212.3, 93.2
+     - 56.1%
+     - 94.9%
+     - 226.4, 13.4
+     - 94.1%
+   * - crc32
+     - 66.2%
+     - 290.8, 169.6
+     - 41.7%
+     - 86.5%
+     - 288.8, 22.1
+     - 92.3%
+   * - fusion
+     - 85.2%
+     - 287.2, 121.2
+     - 57.8%
+     - 91.3%
+     - 289.5, 74.9
+     - 74.1%
+   * - matmul
+     - 77.6%
+     - 425.6, 202.7
+     - 52.4%
+     - 93.3%
+     - 480.0, 17.1
+     - 96.4%
+   * - memcpy
+     - 86.4%
+     - 311.4, 159.7
+     - 48.7%
+     - 97.6%
+     - 309.0, 26.6
+     - 91.4%
+   * - nops
+     - 82.1%
+     - 203.8, 101.7
+     - 50.1%
+     - 91.9%
+     - 207.6, 48.8
+     - 76.5%
+   * - saxpy
+     - 81.8%
+     - 387.1, 193.9
+     - 49.9%
+     - 97.9%
+     - 377.3, 7.7
+     - 98.0%
+   * - sort
+     - 83.1%
+     - 307.9, 153.3
+     - 50.2%
+     - 92.8%
+     - 332.3, 17.1
+     - 94.8%
+   * - strings
+     - 65.1%
+     - 301.8, 181.7
+     - 39.8%
+     - 68.9%
+     - 364.9, 65.4
+     - 82.1%
+
+Under the branch model the share target of 85% is met by 9 kernels and
+missed by strings. The read target of 80% is met by 8 kernels and missed by
+fusion (74.1%) and nops (76.5%). Both targets hold together on 7 kernels
+(collatz, compressed, crc32, matmul, memcpy, saxpy, sort). Under the stress model the share rose by 4 to 24 points
+on every kernel and the reduction by 1 to 15 points, and the share target
+is met by compressed, fusion and memcpy only.
+
+The legacy micro-ops per loss class after the change, as a share of all
+micro-ops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - run
+     - wrong path
+     - unprobed cached
+     - missed cached
+     - cold
+   * - collatz
+     - stress
+     - 13.4%
+     - 1.9%
+     - 7.3%
+     - 2.4%
+   * - collatz
+     - target
+     - 7.0%
+     - 0.8%
+     - 4.4%
+     - 1.4%
+   * - compressed
+     - stress
+     - 8.1%
+     - 2.8%
+     - 0.6%
+     - 3.5%
+   * - compressed
+     - target
+     - 4.0%
+     - 0.4%
+     - 0.0%
+     - 0.7%
+   * - crc32
+     - stress
+     - 10.5%
+     - 1.0%
+     - 20.2%
+     - 2.1%
+   * - crc32
+     - target
+     - 3.6%
+     - 0.0%
+     - 5.6%
+     - 4.3%
+   * - fusion
+     - stress
+     - 9.4%
+     - 2.1%
+     - 0.2%
+     - 3.1%
+   * - fusion
+     - target
+     - 7.6%
+     - 0.0%
+     - 0.0%
+     - 1.1%
+   * - matmul
+     - stress
+     - 12.5%
+     - 1.4%
+     - 3.8%
+     - 4.7%
+   * - matmul
+     - target
+     - 1.9%
+     - 0.3%
+     - 0.1%
+     - 4.4%
+   * - memcpy
+     - stress
+     - 11.6%
+     - 0.3%
+     - 0.5%
+     - 1.2%
+   * - memcpy
+     - target
+     - 2.3%
+     - 0.0%
+     - 0.0%
+     - 0.1%
+   * - nops
+     - stress
+     - 9.3%
+     - 4.5%
+     - 0.3%
+     - 3.8%
+   * - nops
+     - target
+     - 4.6%
+     - 0.0%
+     - 0.0%
+     - 3.4%
+   * - saxpy
+     - stress
+     - 13.5%
+     - 0.9%
+     - 2.5%
+     - 1.4%
+   * - saxpy
+     - target
+     - 1.6%
+     - 0.0%
+     - 0.0%
+     - 0.5%
+   * - sort
+     - stress
+     - 11.0%
+     - 0.2%
+     - 3.8%
+     - 2.0%
+   * - sort
+     - target
+     - 3.7%
+     - 0.0%
+     - 2.3%
+     - 1.2%
+   * - strings
+     - stress
+     - 11.8%
+     - 9.9%
+     - 10.9%
+     - 2.3%
+   * - strings
+     - target
+     - 4.5%
+     - 11.9%
+     - 12.6%
+     - 2.1%
+
+Against the baseline the missed-cached class fell most (crc32 from 12.9%
+to 5.6% and collatz from 16.4% to 4.4% under the branch model), because a
+window's prefixes now share one entry within the three ways, and the
+unprobed-cached class fell to almost nothing on every kernel but strings,
+because a block whose entry is present no longer holds the build buffer.
+strings keeps 11.9% unprobed cached and 12.6% missed cached micro-ops,
+which the breakdown before the change traced to the window budget of three
+ways (C5). We did not trace them again. fusion and nops keep most of their loss on
+the wrong paths (7.6% and 4.6%), which read the instruction cache in both
+runs and bound their read reduction.
