@@ -644,11 +644,14 @@ from) drops the carry-in build as well. This costs a build and never keeps
 a stale one.
 
 U1's path decision settles late in its cycle, so the build registers each
-legacy block and writes its row one cycle later. The row's mark then takes
-the invalidations of both cycles. In the write cycle the row still holds the
-older block of that FTQ index, so a window, a capture start or a carry-in
-check that names it treats it as already replaced. A window cannot arrive
-that early, because it passes the legacy issue queue and I1 and I2 first.
+legacy block and writes its row one cycle later. The row index is decoded
+before that register, and the rows being rewritten in the write cycle come
+from a flop of one bit per row, which keeps the decode off the build's
+start. The row's mark then takes the invalidations of both cycles. In the
+write cycle the row still holds the older block of that FTQ index, so a
+window, a capture start or a carry-in check that names it treats it as
+already replaced. A window cannot arrive that early, because it passes the
+legacy issue queue and I1 and I2 first.
 
 A block is a build candidate when ``UOC_EN`` is set, its reuse filter bit was
 set when U1 sent it (or ``FILTER_EN`` is clear), it is not legacy-only, it has
@@ -693,14 +696,23 @@ not end at the block's end is dropped before allocation, because the
 prediction ends inside an instruction.
 
 The start decides the next build state in its own cycle, so the carry-in and
-the mark are worked out for every decoder slot in parallel and the start only
-selects one. The buffer's writes in the start cycle do not wait for the count
-of the slots taken either. A block's micro-ops sit in adjacent slots, so each
-goes to its slot number less the start slot. The tags' commit and cancel come
-from the invalidation terms alone and never depend on the decoder's group.
+the mark are worked out for every decoder slot in parallel and the start
+only selects one. The same holds for whether the block's done report is in
+the group, whether one of its micro-ops has an exception and which slots
+belong to it, and the age compare between the first candidate by slot and
+the first with no micro-op is made for every pair. A start never overflows
+the buffer, because a group holds fewer micro-ops than a line. In the later
+capture cycles the micro-ops, the done report and the overflow are found by
+compares with the held sequence number alone. The buffer's writes in the
+start cycle do not wait for the count of the slots taken either. A block's
+micro-ops sit in adjacent slots, so each goes to its slot number less the
+start slot. The tags' commit and cancel come from the invalidation terms
+alone and never depend on the decoder's group.
 
 The tags plan the build's ways in two registered stages, which run every
-cycle on the key and line count that the build holds. The first stage reads
+cycle on the key and line count that the build holds. The build registers
+the key's set as a one-hot select beside the key, and the first stage reads
+the set's ways through it rather than decoding the set bits. It reads
 the set's registered valid bits and runs the serve compare on the build's
 key, carry-in and end. A valid entry with the key that ends at or after the
 build's end either serves the block or has no cut there, and the build is

@@ -94,6 +94,7 @@ module tk_uop_cache
   // ALLOCATION
   logic alloc_valid;
   uc_key_t alloc_key;
+  logic [SETS-1:0] alloc_set_select;
   logic alloc_carry_in;
   logic [UC_LINE_COUNT_W-1:0] alloc_lines;
   logic alloc_carry_out;
@@ -149,6 +150,7 @@ module tk_uop_cache
       .read_i            (read_i),
       .alloc_valid_i     (alloc_valid),
       .alloc_key_i       (alloc_key),
+      .alloc_set_select_i(alloc_set_select),
       .alloc_carry_in_i  (alloc_carry_in),
       .alloc_lines_i     (alloc_lines),
       .alloc_carry_out_i (alloc_carry_out),
@@ -233,6 +235,7 @@ module tk_uop_cache
       .slot_grant_i      (slot_grant_i),
       .alloc_valid_o     (alloc_valid),
       .alloc_key_o       (alloc_key),
+      .alloc_set_select_o(alloc_set_select),
       .alloc_carry_in_o  (alloc_carry_in),
       .alloc_lines_o     (alloc_lines),
       .alloc_carry_out_o (alloc_carry_out),

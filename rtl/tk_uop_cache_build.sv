@@ -60,6 +60,7 @@ module tk_uop_cache_build
     // ALLOCATION
     output logic                            alloc_valid_o,
     output uc_key_t                         alloc_key_o,
+    output logic      [           SETS-1:0] alloc_set_select_o,  // one-hot set of the key
     output logic                            alloc_carry_in_o,
     output logic      [UC_LINE_COUNT_W-1:0] alloc_lines_o,
     output logic                            alloc_carry_out_o,
@@ -102,6 +103,7 @@ module tk_uop_cache_build
 
   typedef logic [BUFFER_COUNT_W-1:0] count_t;
   typedef logic [UC_LINE_COUNT_W-1:0] line_count_t;
+  typedef logic [SETS-1:0] set_mask_t;
 
   localparam count_t MAX_UOPS_COUNT = count_t'(MAX_UOPS);
   localparam logic [END_W-1:0] DANGLING_END = END_W'(WINDOW_BYTES - 2);
@@ -188,6 +190,7 @@ module tk_uop_cache_build
   build_state_e state_d;
   seq_t seq_q;
   uc_key_t key_q;
+  set_mask_t set_select_q;
   logic carry_in_q;
   logic carry_out_q;
   ic_ptr_t ptr_q;
@@ -219,6 +222,8 @@ module tk_uop_cache_build
   /* verilator lint_on UNUSEDSIGNAL */
   logic start_carry_in;
   logic start_marked;
+  logic start_done;
+  logic start_exception;
 
   assign start_allowed = state_q == BUILD_IDLE && uoc_en_i && !stop_q && !flush_i && !fencei_i &&
       !sfence_valid_i && !bkpt_write_i;
@@ -242,7 +247,9 @@ module tk_uop_cache_build
       .seq_o             (start_seq),
       .row_o             (start_row),
       .carry_in_o        (start_carry_in),
-      .marked_o          (start_marked)
+      .marked_o          (start_marked),
+      .done_o            (start_done),
+      .exception_o       (start_exception)
   );
 
   assign start = start_found && start_allowed;
@@ -250,32 +257,53 @@ module tk_uop_cache_build
   assign capture_more = state_q == BUILD_CAPTURE;
 
   // MICRO-OP CAPTURE
+  // The next state never waits for the start's pick to reach a sequence
+  // compare. In the start cycle the block's own slots come from compares
+  // between slots, its done report and exceptions come from the start, and
+  // it cannot overflow because a group is smaller than the buffer. Later
+  // cycles compare with the held sequence number alone.
   logic capturing;
-  seq_t capture_seq;
+  logic [DECODE_WIDTH-1:0][DECODE_WIDTH-1:0] same_block;  // slot, then the slot it matches
+  logic [DECODE_WIDTH-1:0] start_take;
+  logic [DECODE_WIDTH-1:0] held_take;
   logic [DECODE_WIDTH-1:0] take;
   logic [DECODE_WIDTH-1:0] ends_dangling;
   logic [HALFWORDS-1:0] uop_ends_next;
   count_t count_base;
   count_t count_next;
+  count_t held_count;
   logic end_dangling_next;
-  logic exception_seen;
-  logic complete;
+  logic held_exception;
+  logic held_done;
   logic too_many;
-  logic capture_done;
   line_count_t lines_next;
   logic carry_out_next;
 
-  assign capturing   = start || state_q == BUILD_CAPTURE;
-  assign capture_seq = start ? start_seq : seq_q;
-  assign count_base  = start ? '0 : count_q;
+  if (MAX_UOPS < DECODE_WIDTH) begin : g_group_check
+    $error("a decode group must fit in the build buffer");
+  end
+
+  assign capturing  = start || state_q == BUILD_CAPTURE;
+  assign count_base = start ? '0 : count_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DECODE_WIDTH; i++) begin
+      for (int unsigned s = 0; s < DECODE_WIDTH; s++) begin
+        same_block[i][s] = build_uop_i[i].seq == build_uop_i[s].seq;
+      end
+      start_take[i] = build_valid_i[i] && !start_empty && |(start_pick & same_block[i]);
+      held_take[i]  = build_valid_i[i] && build_uop_i[i].seq == seq_q;
+      take[i]       = start ? start_take[i] : capture_more && held_take[i];
+    end
+  end
 
   always_comb begin
     count_next = count_base;
+    held_count = count_q;
     end_dangling_next = start ? 1'b0 : end_dangling_q;
     uop_ends_next = start ? '0 : uop_ends_q;
-    exception_seen = 1'b0;
+    held_exception = 1'b0;
     for (int unsigned i = 0; i < DECODE_WIDTH; i++) begin
-      take[i] = capturing && build_valid_i[i] && build_uop_i[i].seq == capture_seq;
       ends_dangling[i] = {1'b0, build_uop_i[i].pc[WINDOW_OFFSET_W-1:0]} +
           END_W'(build_uop_i[i].length) == DANGLING_END;
       if (take[i]) begin
@@ -283,19 +311,21 @@ module tk_uop_cache_build
         end_dangling_next = ends_dangling[i];
         uop_ends_next[
             uop_end(build_uop_i[i].pc[HALFWORD_W:1], build_uop_i[i].length[LENGTH_W-1:1])] = 1'b1;
+      end
+      if (held_take[i]) begin
+        held_count = held_count + count_t'(1);
         if (build_uop_i[i].exc != EXC_NONE) begin
-          exception_seen = 1'b1;
+          held_exception = 1'b1;
         end
       end
     end
-    capture_done = 1'b0;
+    held_done = 1'b0;
     for (int unsigned j = 0; j < DONE_WIDTH; j++) begin
-      if (build_done_valid_i[j] && build_done_seq_i[j] == capture_seq) begin
-        capture_done = 1'b1;
+      if (build_done_valid_i[j] && build_done_seq_i[j] == seq_q) begin
+        held_done = 1'b1;
       end
     end
-    complete = capturing && capture_done;
-    too_many = count_next > MAX_UOPS_COUNT;
+    too_many = capture_more && held_count > MAX_UOPS_COUNT;
   end
 
   // Lines of six, and at least one for a block with no micro-op
@@ -340,8 +370,8 @@ module tk_uop_cache_build
 
   always_comb begin
     case (state_q)
-      BUILD_IDLE: abort = start && (start_marked || too_many || exception_seen);
-      BUILD_CAPTURE: abort = hard_abort || own_hit || flush_i || too_many || exception_seen;
+      BUILD_IDLE: abort = start && (start_marked || start_exception);
+      BUILD_CAPTURE: abort = hard_abort || own_hit || flush_i || too_many || held_exception;
       BUILD_PLAN: abort = hard_abort || own_hit || stop_q || end_inside;
       BUILD_WAIT: abort = hard_abort || own_hit || stop_q;
       BUILD_WRITE: abort = write_abort;
@@ -368,7 +398,7 @@ module tk_uop_cache_build
           if (abort) begin
             aborted_o = 1'b1;
           end else begin
-            state_d = complete ? BUILD_PLAN : BUILD_CAPTURE;
+            state_d = start_done ? BUILD_PLAN : BUILD_CAPTURE;
           end
         end
       end
@@ -376,7 +406,7 @@ module tk_uop_cache_build
         if (abort) begin
           state_d   = BUILD_IDLE;
           aborted_o = 1'b1;
-        end else if (complete) begin
+        end else if (held_done) begin
           state_d = BUILD_PLAN;
         end
       end
@@ -458,6 +488,7 @@ module tk_uop_cache_build
     if (state_q == BUILD_IDLE) begin
       seq_q <= start_seq;
       key_q <= start_row.key;
+      set_select_q <= set_mask_t'(1) << start_row.key.window[SET_W-1:0];
       carry_in_q <= start_carry_in;
       ptr_q <= start_row.ptr;
       prev_valid_q <= start_carry_in && start_row.prev_valid;
@@ -493,6 +524,7 @@ module tk_uop_cache_build
 
   assign slot_req_o = state_q == BUILD_WAIT && planned_q && alloc_ready_i;
   assign alloc_key_o = key_q;
+  assign alloc_set_select_o = set_select_q;
   assign alloc_carry_in_o = carry_in_q;
   assign alloc_lines_o = lines_q;
   assign alloc_carry_out_o = carry_out_q;
@@ -557,6 +589,8 @@ module tk_uop_cache_build
   `TK_ASSERT(GrantOnlyRequested, slot_grant_i |-> slot_req_o)
   `TK_ASSERT(BuiltOrAborted, !(built_o && aborted_o))
   `TK_ASSERT(NoBuildWhileStopped, stop_q |-> !start)
+  `TK_ASSERT(SetSelectAsKey,
+             state_q != BUILD_IDLE |-> set_select_q == set_mask_t'(1) << key_q.window[SET_W-1:0])
   `TK_ASSERT_KNOWN(SlotReqKnown, slot_req_o)
   `TK_ASSERT_KNOWN(WriteValidKnown, wr_valid_o)
   `TK_ASSERT_KNOWN(EventsKnown, {built_o, aborted_o})

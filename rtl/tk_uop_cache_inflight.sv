@@ -180,7 +180,8 @@ module tk_uop_cache_inflight
   logic [ROWS-1:0] row_served_q;  // the check found an entry that serves the block, or no cut
   logic [ROWS-1:0] row_evict_hit;
   logic [ROWS-1:0] row_hit;  // invalidation meets the row this cycle
-  logic [ROWS-1:0] row_pending;  // written from the legacy register this cycle
+  logic [ROWS-1:0] row_pending_q;  // written from the legacy register this cycle
+  logic [ROWS-1:0] row_pending_d;
   index_t [1:0] legacy_index;
   logic [1:0] legacy_write;
   logic [1:0] legacy_candidate;
@@ -232,12 +233,26 @@ module tk_uop_cache_inflight
     assign legacy_mark[k] = legacy_q[k].stale || legacy_hit_now[k] || legacy_hit_before[k];
   end
 
+  // Rows written next cycle
+  // The row decode is registered beside the legacy block, because the row
+  // index of a registered block fans out to every row and its decode sat at
+  // the head of the build's start path. A flush is left out of it to keep
+  // the flush off this decode. After a flush every row is invalid, and each
+  // use of the pending bit also needs the row valid.
   always_comb begin
-    row_pending = '0;
+    row_pending_d = '0;
     for (int unsigned k = 0; k < 2; k++) begin
-      if (legacy_valid_q[k]) begin
-        row_pending[legacy_index[k]] = 1'b1;
+      if (legacy_valid_i[k]) begin
+        row_pending_d[legacy_i[k].seq[INDEX_W-1:0]] = 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_pending_q <= '0;
+    end else begin
+      row_pending_q <= row_pending_d;
     end
   end
 
@@ -248,7 +263,7 @@ module tk_uop_cache_inflight
   for (genvar k = 0; k < FETCH_WIDTH; k++) begin : g_window
     assign window_index[k] = window_i[k].fetch.seq[INDEX_W-1:0];
     assign window_write[k] = window_valid_i[k] && !flush_i && row_valid_q[window_index[k]] &&
-        !row_pending[window_index[k]] && row_seq_q[window_index[k]] == window_i[k].fetch.seq;
+        !row_pending_q[window_index[k]] && row_seq_q[window_index[k]] == window_i[k].fetch.seq;
     assign window_prev_valid[k] = row_q[window_index[k]].after_uoc ?
         row_q[window_index[k]].prev_valid : window_i[k].prev_valid;
     assign window_prev_ptr[k] = row_q[window_index[k]].after_uoc ?
@@ -351,7 +366,7 @@ module tk_uop_cache_inflight
 
     assign result_index[b] = result_seq_q[b][INDEX_W-1:0];
     assign result_write[b] = result_valid_q[b] && !flush_i && row_valid_q[result_index[b]] &&
-        row_seq_q[result_index[b]] == result_seq_q[b] && !row_pending[result_index[b]];
+        row_seq_q[result_index[b]] == result_seq_q[b] && !row_pending_q[result_index[b]];
     assign no_cut_o[b] = result_write[b] && result_no_cut_q[b] && row_candidate_q[result_index[b]];
   end
 
@@ -376,9 +391,9 @@ module tk_uop_cache_inflight
   // ROWS
   assign row_o = row_q;
   assign row_seq_o = row_seq_q;
-  assign row_ready_o = row_valid_q & row_seen_q & row_candidate_q & ~row_mark_q & ~row_pending &
+  assign row_ready_o = row_valid_q & row_seen_q & row_candidate_q & ~row_mark_q & ~row_pending_q &
       row_checked_q & ~row_served_q;
-  assign row_live_o = row_valid_q & ~row_mark_q & ~row_hit & ~row_pending;
+  assign row_live_o = row_valid_q & ~row_mark_q & ~row_hit & ~row_pending_q;
   assign row_hit_o = row_hit;
 
   // ASSERTIONS
@@ -397,6 +412,18 @@ module tk_uop_cache_inflight
     end
   end
 
+  logic [ROWS-1:0] row_pending_check;
+
+  always_comb begin
+    row_pending_check = '0;
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (legacy_valid_q[k]) begin
+        row_pending_check[legacy_index[k]] = 1'b1;
+      end
+    end
+  end
+
+  `TK_ASSERT(PendingAsRegister, ((row_pending_q ^ row_pending_check) & row_valid_q) == '0)
   `TK_ASSERT(LegacySecondNeedsFirst, legacy_valid_i[1] |-> legacy_valid_i[0])
   `TK_ASSERT(StaleNeedsCarry, legacy_valid_i[0] && legacy_stale_i[0] |-> legacy_i[0].uoc_carry)
   `TK_ASSERT(WindowAfterRow, window_early == '0)

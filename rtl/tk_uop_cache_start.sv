@@ -28,7 +28,9 @@ module tk_uop_cache_start
     output seq_t                          seq_o,
     output uc_flight_t                    row_o,
     output logic                          carry_in_o,
-    output logic                          marked_o     // not to be built
+    output logic                          marked_o,    // not to be built
+    output logic                          done_o,      // its done report is in the group
+    output logic                          exception_o  // one of its micro-ops has an exception
 );
 
   localparam int unsigned INDEX_W = FTQ_INDEX_W;
@@ -119,7 +121,8 @@ module tk_uop_cache_start
   logic [DONE_WIDTH-1:0] empty_pick;  // first eligible block with no micro-op
   seq_t start_uop_seq;
   seq_t empty_seq;
-  seq_t empty_age;
+  seq_t [DECODE_WIDTH-1:0][DONE_WIDTH-1:0] pair_age;
+  logic [DECODE_WIDTH-1:0][DONE_WIDTH-1:0] pair_empty_older;
   logic empty_older;
   seq_t start_seq;
   index_t start_index;
@@ -152,9 +155,20 @@ module tk_uop_cache_start
   // A straddling block often ends in the group that carries the next block's
   // first micro-ops. It is taken when it is the older of the two, because the
   // block after it is sequential and not looked up in legacy mode, so leaving
-  // it unbuilt would keep both on the legacy path.
-  assign empty_age   = start_uop_seq - empty_seq;
-  assign empty_older = !empty_age[SEQ_W-1];
+  // it unbuilt would keep both on the legacy path. The ages are compared for
+  // every pair of slot and done report, and the picks select one.
+  always_comb begin
+    empty_older = 1'b0;
+    for (int unsigned i = 0; i < DECODE_WIDTH; i++) begin
+      for (int unsigned j = 0; j < DONE_WIDTH; j++) begin
+        pair_age[i][j] = build_uop_i[i].seq - build_done_seq_i[j];
+        pair_empty_older[i][j] = !pair_age[i][j][SEQ_W-1];
+        if (start_pick[i] && empty_pick[j] && pair_empty_older[i][j]) begin
+          empty_older = 1'b1;
+        end
+      end
+    end
+  end
   assign start_empty = empty_found && (!start_found || empty_older);
   assign start_seq   = start_empty ? empty_seq : start_uop_seq;
   assign start_index = start_seq[INDEX_W-1:0];
@@ -186,6 +200,31 @@ module tk_uop_cache_start
     assign empty_marked[j] = row_hit_i[done_index[j]];
   end
 
+  // START BLOCK BY SLOT
+  // Whether a slot's block is done in this group and whether any of its
+  // micro-ops has an exception are found for every slot, so the build's next
+  // state only selects them. A block with no micro-op is done and has none.
+  logic [DECODE_WIDTH-1:0] slot_done;
+  logic [DECODE_WIDTH-1:0] slot_exception;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DECODE_WIDTH; i++) begin
+      slot_done[i] = 1'b0;
+      slot_exception[i] = 1'b0;
+      for (int unsigned j = 0; j < DONE_WIDTH; j++) begin
+        if (build_done_valid_i[j] && build_done_seq_i[j] == build_uop_i[i].seq) begin
+          slot_done[i] = 1'b1;
+        end
+      end
+      for (int unsigned k = 0; k < DECODE_WIDTH; k++) begin
+        if (build_valid_i[k] && build_uop_i[k].seq == build_uop_i[i].seq &&
+            build_uop_i[k].exc != EXC_NONE) begin
+          slot_exception[i] = 1'b1;
+        end
+      end
+    end
+  end
+
   // OUTPUTS
   assign found_o = start_found || start_empty;
   assign empty_o = start_empty;
@@ -194,6 +233,8 @@ module tk_uop_cache_start
   assign row_o = row_i[start_index];
   assign carry_in_o = !start_empty && |(start_pick & slot_carry_in);
   assign marked_o = start_empty ? |(empty_pick & empty_marked) : |(start_pick & slot_marked);
+  assign done_o = start_empty || |(start_pick & slot_done);
+  assign exception_o = !start_empty && |(start_pick & slot_exception);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -33,6 +33,7 @@ module tk_uop_cache_tags
     // ALLOCATION
     input logic alloc_valid_i,
     input uc_key_t alloc_key_i,
+    input logic [SETS-1:0] alloc_set_select_i,  // one-hot, alloc_key_i's set
     input logic alloc_carry_in_i,
     input logic [UC_LINE_COUNT_W-1:0] alloc_lines_i,
     input logic alloc_carry_out_i,
@@ -327,16 +328,39 @@ module tk_uop_cache_tags
   // ALLOCATION PLAN
   set_t alloc_set;
   uc_tag_t [WAYS-1:0] alloc_row;
+  tag_t [WAYS-1:0] alloc_tag;
+  way_mask_t alloc_valid;
+  way_mask_t alloc_used;
   way_mask_t alloc_tag_match;
   way_mask_t alloc_changed;
   way_mask_t pinned;
 
   assign alloc_set = alloc_key_i.window[SET_W-1:0];
-  assign alloc_changed = valid_q[alloc_set] & invalidate[alloc_set];
+
+  // The build's set is read through a one-hot select that the build registers
+  // with its key, because a decode of the key's set bits to every way of every
+  // set led the plan's first stage.
+  always_comb begin
+    alloc_row = '0;
+    alloc_tag = '0;
+    alloc_valid = '0;
+    alloc_used = '0;
+    alloc_changed = '0;
+    for (int unsigned s = 0; s < SETS; s++) begin
+      if (alloc_set_select_i[s]) begin
+        alloc_valid = alloc_valid | valid_q[s];
+        alloc_used = alloc_used | used_q[s];
+        alloc_changed = alloc_changed | (valid_q[s] & invalidate[s]);
+        for (int unsigned w = 0; w < WAYS; w++) begin
+          alloc_row[w] = alloc_row[w] | way_q[s][w];
+          alloc_tag[w] = alloc_tag[w] | tag_q[s][w];
+        end
+      end
+    end
+  end
 
   for (genvar w = 0; w < WAYS; w++) begin : g_alloc_row
-    assign alloc_row[w] = way_q[alloc_set][w];
-    assign alloc_tag_match[w] = tag_q[alloc_set][w] == alloc_key_i.window[VA_WINDOW_W-1:SET_W];
+    assign alloc_tag_match[w] = alloc_tag[w] == alloc_key_i.window[VA_WINDOW_W-1:SET_W];
   end
 
   // Pinned ways of queued reads
@@ -358,12 +382,12 @@ module tk_uop_cache_tags
       .alloc_key_i     (alloc_key_i),
       .alloc_carry_in_i(alloc_carry_in_i),
       .alloc_lines_i   (alloc_lines_i),
-      .valid_i         (valid_q[alloc_set]),
+      .valid_i         (alloc_valid),
       .tag_match_i     (alloc_tag_match),
       .way_i           (alloc_row),
       .changed_i       (alloc_changed),
       .pinned_i        (pinned),
-      .used_i          (used_q[alloc_set]),
+      .used_i          (alloc_used),
       .ready_o         (alloc_ready_o),
       .drop_o          (alloc_drop_o),
       .ok_o            (alloc_ok_o),
