@@ -169,6 +169,7 @@ fakeram models, so every flop and RAM row starts unknown.
   ``kernel-crc32-uoc`` run but without its figures. The monitor ports are
   simulation only, so the wrapper ``dv/gate/tk_gate_frontend.sv`` holds
   them low, and tests that time the wake or count pairs cannot run at gate
-  level.
+  level. The run takes ``--no-monitors``, which turns off the stale-delivery
+  generation monitor and its build count, because both read those ports.
 
 The results are in the README under "Gate-level tests".

@@ -40,4 +40,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # The SDC is sourced again before the clock tree to time the reset, which
 # placement has buffered by then.
 export PRE_CTS_TCL = $(SDC_FILE)
+
+# Hold is repaired to 10 ps beyond zero. Repaired to zero, the micro-op cache
+# data banks ended 2.4 ps short at WC after routing, where the repair before
+# routing had no margin for the routed wires.
+export HOLD_SLACK_MARGIN = 10
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corners.tcl

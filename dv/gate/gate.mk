@@ -35,5 +35,5 @@ $(GATE_HARNESS): $(GATE_NETLIST) dv/gate/tk_gate_frontend.sv $(HARNESS_CXX_SOURC
 	cp $(GATE_BUILD)/obj/tk_harness $@
 
 gate-kernel: $(GATE_HARNESS) $(call kernel_files,$(GATE_KERNEL))
-	timeout $(GATE_TIMEOUT) $(GATE_HARNESS) $(call kernel_inputs,$(GATE_KERNEL)) $(KERNEL_UOC_FLAGS) \
+	timeout $(GATE_TIMEOUT) $(GATE_HARNESS) $(call kernel_inputs,$(GATE_KERNEL)) $(KERNEL_UOC_FLAGS) --no-monitors \
 		2>&1 | tee $(GATE_BUILD)/kernel-$(GATE_KERNEL)-uoc.log

@@ -15,6 +15,13 @@ module tk_gate_frontend
     output logic                            mon_forced_o,
     output logic                            mon_wdog_trip_o,
     output logic                            mon_uoc_data_en_o,
+    output logic        [  FETCH_WIDTH-1:0] mon_window_valid_o,
+    output seq_t        [  FETCH_WIDTH-1:0] mon_window_seq_o,
+    output pa_line_t    [  FETCH_WIDTH-1:0] mon_window_line_o,
+    output logic                            mon_build_o,
+    output seq_t                            mon_build_seq_o,
+    output logic                            mon_evict_o,
+    output logic        [     IC_SET_W-1:0] mon_evict_set_o,
     input  logic        [   PRED_WIDTH-1:0] pred_valid_i,
     input  pred_block_t [   PRED_WIDTH-1:0] pred_block_i,
     output logic                            pred_ready_o,
@@ -78,6 +85,13 @@ module tk_gate_frontend
   assign mon_forced_o = '0;
   assign mon_wdog_trip_o = '0;
   assign mon_uoc_data_en_o = '0;
+  assign mon_window_valid_o = '0;
+  assign mon_window_seq_o = '0;
+  assign mon_window_line_o = '0;
+  assign mon_build_o = '0;
+  assign mon_build_seq_o = '0;
+  assign mon_evict_o = '0;
+  assign mon_evict_set_o = '0;
 
   tk_frontend u_netlist (
       .clk_i               (clk_i),

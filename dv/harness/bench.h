@@ -40,6 +40,7 @@ struct Options {
   uint64_t max_cycles = 0;
   bool legacy_ipc = false;
   bool uoc_rate = false;  // full-rate neighbours, prints micro-ops per cycle from the cache
+  bool monitors = true;   // the simulation-only mon_*_o outputs are driven
   bool verbose = false;
 };
 

@@ -16,7 +16,7 @@ void usage() {
                "                  [--mispredict-model stress|branch]\n"
                "                  [--l2-latency N] [--rename-stall P] [--seed N] [--snoop-rate P]\n"
                "                  [--fence-i] [--parity-inject P] [--max-cycles N] [--legacy-ipc]\n"
-               "                  [--uoc-rate] [--figures]\n"
+               "                  [--uoc-rate] [--figures] [--no-monitors]\n"
                "       tk_harness --test NAME [--elf FILE] [--seed N] [options as above]\n"
                "       tk_harness --list\n");
 }
@@ -112,6 +112,8 @@ int main(int argc, char** argv) {
       options.verbose = true;
     } else if (arg == "--figures") {
       figures = true;
+    } else if (arg == "--no-monitors") {
+      options.monitors = false;
     } else if (arg == "--list") {
       list = true;
     } else {

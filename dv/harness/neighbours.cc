@@ -617,7 +617,7 @@ uint64_t Bench::bytes_generation(uint64_t line) const {
 }
 
 void Bench::watch_generations() {
-  if (in_reset_) return;
+  if (in_reset_ || !options.monitors) return;
   const Vtk_frontend& d = *top_;
   constexpr unsigned kSeqBits = 6;
   constexpr unsigned kLineBits = 38;
@@ -664,6 +664,7 @@ void Bench::watch_generations() {
 }
 
 void Bench::check_generation(const ModelUop& uop, const Block& block, unsigned path) {
+  if (!options.monitors) return;
   if (uop.exc == kExcPageFault || uop.exc == kExcAccessFault) return;
   const std::vector<LineTag>* tags = nullptr;
   if (path) {

@@ -337,8 +337,9 @@ void Bench::check_final_registers() {
   };
   // Every entry that became valid was seen on mon_build_o, give or take one
   // in the cycles around the read.
-  within("CNT_UOC_BUILDS", value(reg::kUocBuilds), builds_seen_at_read_ ? builds_seen_at_read_ - 1 : 0,
-         builds_seen_at_read_ + 1);
+  if (options.monitors)
+    within("CNT_UOC_BUILDS", value(reg::kUocBuilds), builds_seen_at_read_ ? builds_seen_at_read_ - 1 : 0,
+           builds_seen_at_read_ + 1);
   at_most("CNT_UOC_HITS", value(reg::kUocHits), "CNT_UOC_LOOKUPS", value(reg::kUocLookups));
   at_most("blocks delivered from the cache", uoc_blocks_, "CNT_UOC_HITS", value(reg::kUocHits));
   at_most("keys delivered from the cache", uoc_keys_.size(), "CNT_UOC_BUILDS", value(reg::kUocBuilds));
