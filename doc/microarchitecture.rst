@@ -343,7 +343,10 @@ The queue is written a cycle later than when P wrote it directly, so a
 window that arrives at an empty aligner reaches X one cycle later, and a
 flush costs one more cycle before the first group. Throughput is unchanged:
 P refills a slot in the cycle W empties it, so W can write two windows every
-cycle, and the stage register adds two windows of buffering.
+cycle, and the stage register adds two windows of buffering. On this tree
+``make synth`` puts the aligner's worst endpoint at +232.5 ps (a stage
+register entry), and the ``ipc-`` runs of ``make test-top`` measure the
+same legacy IPC as before on every kernel, or up to 0.02 more.
 
 Instruction queue
 ~~~~~~~~~~~~~~~~~
