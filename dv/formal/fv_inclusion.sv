@@ -29,6 +29,10 @@ module fv_inclusion
     input logic    [1:0] legacy_stale_i,
     input logic          slot_grant_i,
 
+    // ABSTRACT ALIGNER
+    input logic [FETCH_WIDTH-1:0] taken_valid_i,
+    input logic [FETCH_WIDTH-1:0] taken_carry_i,
+
     // ABSTRACT INSTRUCTION CACHE
     input logic    [FETCH_WIDTH-1:0] window_valid_i,
     input window_t [FETCH_WIDTH-1:0] window_i,
@@ -53,7 +57,7 @@ module fv_inclusion
 
   localparam int unsigned FIFO_W = $clog2(FTQ_ENTRIES + 1);
   localparam int unsigned WINDOW_DELAY = 3;  // U1 to the window, through the issue queue, I1 and I2
-  localparam int unsigned DECODE_DELAY = 3;  // window to the decoder's group
+  localparam int unsigned DECODE_DELAY = 3;  // stage P to the decoder's group
   localparam int unsigned SET_INDEX_W = $clog2(UC_SETS_P);
 
   typedef logic [1:0] age_t;
@@ -73,8 +77,12 @@ module fv_inclusion
   logic slot_req;
   logic built;
   logic aborted;
+  logic [1:0] lines_read;
+  logic [1:0] bank_reads;
+  logic [1:0] no_cut;
   fetch_t [1:0] legacy;
   window_t [FETCH_WIDTH-1:0] window;
+  seq_t [FETCH_WIDTH-1:0] taken_seq;
 
   tk_uop_cache #(
       .SETS(UC_SETS_P),
@@ -100,6 +108,9 @@ module fv_inclusion
       .legacy_valid_i    (legacy_valid_i),
       .legacy_i          (legacy),
       .legacy_stale_i    (legacy_stale_i),
+      .taken_valid_i     (taken_valid_i),
+      .taken_seq_i       (taken_seq),
+      .taken_carry_i     (taken_carry_i),
       .window_valid_i    (window_valid_i),
       .window_i          (window),
       .build_valid_i     (build_valid_i),
@@ -122,7 +133,10 @@ module fv_inclusion
       .sfence_asid_i     (sfence_asid_i),
       .bkpt_write_i      (bkpt_write_i),
       .built_o           (built),
-      .aborted_o         (aborted)
+      .aborted_o         (aborted),
+      .lines_read_o      (lines_read),
+      .bank_reads_o      (bank_reads),
+      .no_cut_o          (no_cut)
   );
 
   // RESET
@@ -213,7 +227,8 @@ module fv_inclusion
           seq: u1_seq_q + seq_t'(k),
           set: uc_set_t'(lookup_key_i[k].window[SET_INDEX_W-1:0]),
           lines: lookup_info[k].lines,
-          way: lookup_info[k].way
+          way: lookup_info[k].way,
+          end_hw: lookup_key_i[k].end_hw
       };
       legacy[k] = legacy_i[k];
       legacy[k].seq = u1_seq_q + seq_t'(read_count) + seq_t'(k);
@@ -222,11 +237,12 @@ module fv_inclusion
 
   // DECODED BLOCKS
   // The legacy blocks in flight, oldest first, with the cycles since U1 and
-  // since their window.
+  // since stage P took them.
   seq_t [FTQ_ENTRIES-1:0] fifo_seq_q;
   age_t [FTQ_ENTRIES-1:0] fifo_age_q;
   logic [FTQ_ENTRIES-1:0] fifo_window_q;
-  age_t [FTQ_ENTRIES-1:0] fifo_window_age_q;
+  logic [FTQ_ENTRIES-1:0] fifo_taken_q;
+  age_t [FTQ_ENTRIES-1:0] fifo_taken_age_q;
   logic [FIFO_W-1:0] fifo_count_q;
 
   always_comb begin
@@ -299,6 +315,40 @@ module fv_inclusion
     end
   end
 
+  // STAGE P
+  // Up to two blocks, the oldest not yet taken, in order. P takes a block no
+  // earlier than the cycle its window leaves the cache. The carry-in that P
+  // found is free, because the check only keeps blocks from the build.
+  logic [FIFO_W-1:0] taken_next;  // oldest block not taken
+  logic [FIFO_W-1:0] window_count;  // blocks with a window, this cycle's included
+
+  always_comb begin
+    taken_next = fifo_count_q;
+    for (int i = FTQ_ENTRIES - 1; i >= 0; i--) begin
+      if (FIFO_W'(i) < fifo_count_q && !fifo_taken_q[i]) begin
+        taken_next = FIFO_W'(i);
+      end
+    end
+    window_count = window_next + FIFO_W'(window_valid_i[0]) + FIFO_W'(window_valid_i[1]);
+    for (int unsigned k = 0; k < FETCH_WIDTH; k++) begin
+      taken_seq[k] = '0;
+      for (int unsigned i = 0; i < FTQ_ENTRIES; i++) begin
+        if (FIFO_W'(i) == taken_next + FIFO_W'(k)) begin
+          taken_seq[k] = fifo_seq_q[i];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    assume (!taken_valid_i[1] || taken_valid_i[0]);
+    for (int unsigned k = 0; k < FETCH_WIDTH; k++) begin
+      if (taken_valid_i[k]) begin
+        assume (!flush_i && taken_next + FIFO_W'(k) < window_count);
+      end
+    end
+  end
+
   // DECODER GROUPS
   // A group holds micro-ops of the oldest legacy block only, and can end it.
   always_comb begin
@@ -316,8 +366,8 @@ module fv_inclusion
   always_comb begin
     assume ((build_valid_i & (build_valid_i + 1'b1)) == '0);
     if (build_valid_i != '0 || build_done_i) begin
-      assume (!flush_i && fifo_count_q != '0 && fifo_window_q[0]);
-      assume (fifo_window_age_q[0] == age_t'(DECODE_DELAY));
+      assume (!flush_i && fifo_count_q != '0 && fifo_taken_q[0]);
+      assume (fifo_taken_age_q[0] == age_t'(DECODE_DELAY));
     end
   end
 
@@ -328,17 +378,20 @@ module fv_inclusion
       fifo_seq_q <= '0;
       fifo_age_q <= '0;
       fifo_window_q <= '0;
-      fifo_window_age_q <= '0;
+      fifo_taken_q <= '0;
+      fifo_taken_age_q <= '0;
       fifo_count_q <= '0;
     end else if (flush_i) begin
       u1_seq_q <= next_seq_i;
       fifo_count_q <= '0;
       fifo_window_q <= '0;
+      fifo_taken_q <= '0;
     end else begin
       seq_t [FTQ_ENTRIES-1:0] seqs;
       age_t [FTQ_ENTRIES-1:0] ages;
       logic [FTQ_ENTRIES-1:0] windows;
-      age_t [FTQ_ENTRIES-1:0] window_ages;
+      logic [FTQ_ENTRIES-1:0] takes;
+      age_t [FTQ_ENTRIES-1:0] take_ages;
       logic [FIFO_W-1:0] count;
 
       u1_seq_q <= u1_seq_q + seq_t'(read_count) + seq_t'(legacy_count);
@@ -346,19 +399,23 @@ module fv_inclusion
       seqs = fifo_seq_q;
       ages = fifo_age_q;
       windows = fifo_window_q;
-      window_ages = fifo_window_age_q;
+      takes = fifo_taken_q;
+      take_ages = fifo_taken_age_q;
       count = fifo_count_q;
       for (int unsigned i = 0; i < FTQ_ENTRIES; i++) begin
         if (ages[i] != age_t'(WINDOW_DELAY)) begin
           ages[i] = ages[i] + 1'b1;
         end
-        if (windows[i] && window_ages[i] != age_t'(DECODE_DELAY)) begin
-          window_ages[i] = window_ages[i] + 1'b1;
+        if (takes[i] && take_ages[i] != age_t'(DECODE_DELAY)) begin
+          take_ages[i] = take_ages[i] + 1'b1;
         end
         for (int unsigned k = 0; k < FETCH_WIDTH; k++) begin
           if (window_valid_i[k] && FIFO_W'(i) == window_next + FIFO_W'(k)) begin
             windows[i] = 1'b1;
-            window_ages[i] = '0;
+          end
+          if (taken_valid_i[k] && FIFO_W'(i) == taken_next + FIFO_W'(k)) begin
+            takes[i] = 1'b1;
+            take_ages[i] = '0;
           end
         end
       end
@@ -367,9 +424,11 @@ module fv_inclusion
           seqs[i] = seqs[i+1];
           ages[i] = ages[i+1];
           windows[i] = windows[i+1];
-          window_ages[i] = window_ages[i+1];
+          takes[i] = takes[i+1];
+          take_ages[i] = take_ages[i+1];
         end
         windows[FTQ_ENTRIES-1] = 1'b0;
+        takes[FTQ_ENTRIES-1] = 1'b0;
         count = count - 1'b1;
       end
       for (int unsigned k = 0; k < 2; k++) begin
@@ -379,6 +438,7 @@ module fv_inclusion
               seqs[i] = legacy[k].seq;
               ages[i] = '0;
               windows[i] = 1'b0;
+              takes[i] = 1'b0;
             end
           end
           count = count + 1'b1;
@@ -387,7 +447,8 @@ module fv_inclusion
       fifo_seq_q <= seqs;
       fifo_age_q <= ages;
       fifo_window_q <= windows;
-      fifo_window_age_q <= window_ages;
+      fifo_taken_q <= takes;
+      fifo_taken_age_q <= take_ages;
       fifo_count_q <= count;
     end
   end
@@ -404,7 +465,7 @@ module fv_inclusion
     for (int unsigned s = 0; s < UC_SETS_P; s++) begin
       for (int unsigned w = 0; w < UC_WAYS_P; w++) begin
         way_on_tracked[s][w] = u_uop_cache.u_tags.valid_q[s][w] &&
-            u_uop_cache.u_tags.entry_q[s][w].ptr == tracked_q;
+            u_uop_cache.u_tags.way_q[s][w].ptr == tracked_q;
       end
     end
   end
