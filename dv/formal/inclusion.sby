@@ -7,6 +7,7 @@ safe: mode bmc
 cover: mode cover
 safe: depth 19
 cover: depth 17
+cover: vcd_sim on
 
 [engines]
 smtbmc bitwuzla
