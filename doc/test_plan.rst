@@ -1142,9 +1142,9 @@ for a bounded depth of "Confidence (or not) in bounded proofs".
   queue's room, the wake of I1, the take of an offered I1 slot, a group
   once a block is ready, and the groups a block takes. The queue's fair
   task has rename ready in every cycle.
-- Cut points. The inclusion proof frees the outputs of the data banks and
-  packer (``u_data``) and of the reuse filter (``u_filter``), so pins,
-  bank readiness and filter bits take any value.
+- Cut points. The inclusion proof frees the outputs of the data banks, line
+  buffer and packer (``u_data``) and of the reuse filter (``u_filter``), so
+  pins, bank readiness, line counts and filter bits take any value.
 - Covers. The decoder and inclusion proofs each have a cover task, which
   shows that the checked case is reached within the proof's depth.
 - Helper invariants. The queue and write-order proofs assert the units'
@@ -1158,9 +1158,9 @@ for a bounded depth of "Confidence (or not) in bounded proofs".
 Properties and results
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The times are wall clock, as ``make formal`` printed them with two proofs
-running at once on a machine shared with other jobs. Together they add up
-to 730 s.
+The times are wall clock, as ``make formal`` printed them with three proofs
+running at once (``FORMAL_JOBS=3``) on a machine shared with other jobs.
+Together they add up to 764 s.
 
 .. list-table::
    :header-rows: 1
@@ -1176,25 +1176,25 @@ to 730 s.
      - ``write_order-safe``
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 3
-     - 43 s
+     - 36 s
    * -
      - ``queue_order_a``
      - ``queue-safe``
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 3
-     - 21 s
+     - 18 s
    * - ordering across a fused pair with an eliminated nop
      - ``fused_order_a``, ``fused_count_a``, ``fused_hidden_a``, ``fused_once_a``
      - ``fusion-safe``
      - BMC (abc bmc3)
      - bounded, depth 10
-     - 100 s
+     - 102 s
    * -
      - ``pair_after_first_c``, ``pair_with_first_c`` (covers)
      - ``fusion-cover``
      - smtbmc, bitwuzla
      - reached within depth 10
-     - 15 s
+     - 12 s
    * - breakpoint pair, never from the micro-op cache
      - ``bkpt_never_cached_a``
      - ``write_order-safe``
@@ -1206,7 +1206,7 @@ to 730 s.
      - ``write_order-fair``, ``queue-fair``
      - PDR (abc pdr), k-induction (smtbmc, yices)
      - unbounded, in a prompt environment (see below)
-     - 10 s, 9 s
+     - 9 s, 9 s
    * - no deadlock between the paths
      - ``owner_progress_a``, ``owner_progress_uoc_a``
      - ``write_order-safe``
@@ -1218,13 +1218,13 @@ to 730 s.
      - ``inclusion-safe``
      - BMC (smtbmc, bitwuzla)
      - bounded, depth 19
-     - 331 s
+     - 365 s
    * -
      - ``evicted_under_entry_c`` (cover)
      - ``inclusion-cover``
      - smtbmc, bitwuzla
-     - reached within depth 17
-     - 201 s
+     - reached at step 15, within depth 17
+     - 213 s
    * - nothing lost or duplicated
      - ``accepted_written_a``, ``written_once_a``, ``queue_once_a``, ``queue_written_a``
      - ``write_order-safe``, ``queue-safe``
@@ -1277,15 +1277,18 @@ What each proof covers
   (the path holding the oldest unwritten block is never held off by the
   other path) and the queue's bound.
   The FTQ's breakpoint compare is left out.
-- Inclusion covers ``tk_uop_cache`` (tags, build, in-flight table) with the
+- Inclusion covers ``tk_uop_cache`` (tags with their serve compares and way
+  plan, build with its in-flight table, start and buffer) with the
   instruction cache reduced to one tracked way and its eviction notices,
-  fence.i and fills driven freely under the rules below. Only the block's
-  own line pointer is checked. The straddler's previous-line pointer is
-  left free, so its half of inclusion rests on ``inclusion_a`` in
-  simulation. The proof is bounded to depth 19, and an entry on the
+  fence.i and fills driven freely under the rules below. The blocks that
+  stage P takes are driven too, with a free carry-in, since the check on the
+  tags only keeps blocks out of the build. Only the block's own line pointer
+  is checked. The straddler's previous-line pointer is left free, so its
+  half of inclusion rests on ``inclusion_a`` in simulation. The proof is bounded to depth 19, and an entry on the
   tracked way can first be valid at step 15 (the cover task reaches an
   eviction notice under such an entry there), so it covers the first four
-  cycles of an entry's life only. Each further step took several minutes.
+  cycles of an entry's life only. The last step alone took about two
+  minutes, and each further one takes longer.
 - Nothing lost or duplicated: a group the write order accepts is written in
   the same cycle, each specimen is written once, and the queue gives each
   written specimen to rename exactly once. Loss inside a path (aligner,
@@ -1317,15 +1320,16 @@ Each rule comes from doc/interface.rst or doc/microarchitecture.rst.
   representatives (both canonical nops, ``add``, an illegal word, and
   lui/addi pairs).
 - Micro-op cache: U1 sends hits ahead of legacy blocks in sequence order,
-  reads only hits with room, grants the build slot only on request and in a
-  cycle without blocks, and keeps at most ``FTQ_ENTRIES`` legacy blocks in
-  flight. A window leaves the instruction cache at least 3 cycles after U1
-  and the decoder's group for its block at least 3 cycles after that, one
-  block per group. A notice names at least one way. The tracked way is
-  filled only when empty, and a window names it only when it held its line
-  in that cycle or the one before, or is being filled. Keys use 16 windows
-  and 2 ASIDs, and pointers 4 instruction cache sets. ``FTQ_ENTRIES`` is 2
-  here.
+  reads only hits with room, each with its block's end, grants the build
+  slot only on request and in a cycle without blocks, and keeps at most
+  ``FTQ_ENTRIES`` legacy blocks in flight. A window leaves the instruction
+  cache at least 3 cycles after U1. Stage P takes up to two blocks per cycle
+  in order, none before the cycle its window leaves, and the decoder's group
+  for a block comes at least 3 cycles after P, one block per group. A notice
+  names at least one way. The tracked way is filled only when empty, and a
+  window names it only when it held its line in that cycle or the one
+  before, or is being filled. Keys use 16 windows and 2 ASIDs, and pointers
+  4 instruction cache sets. ``FTQ_ENTRIES`` is 2 here.
 
 Internal names
 ~~~~~~~~~~~~~~
@@ -1338,13 +1342,15 @@ the units change.
   ``present_q``, ``entry_q``, ``window_q``.
 - ``tk_path_ctrl``: ``next_seq_q``, ``path_q``, ``legacy_valid_q``,
   ``legacy_entry_q``.
-- ``tk_uop_cache``: ``u_tags.valid_q``, ``u_tags.entry_q[set][way].ptr``,
+- ``tk_uop_cache``: ``u_tags.valid_q``, ``u_tags.way_q[set][way].ptr``,
   and the instances ``u_data`` and ``u_filter`` whose outputs are cut.
 - ``tk_frontend`` (bound checker): ``flush``, ``ftq_pending``,
   ``read_valid``, ``present``, ``lookup_info``, ``bkpt``, ``slot_valid``,
   ``slot``, ``slot_ready``, ``dec_valid``, ``dec_uop``, ``dec_ready``,
   ``pack_valid``, ``pack_uop_valid``, ``pack_uop``, ``pack_ready``,
-  ``wr_valid``, ``wr_uop`` and ``u_icache.u_state.valid_q``.
+  ``wr_valid``, ``wr_uop`` and ``u_icache.u_state.valid_q``. These still
+  held when the tags and build were split, and the checker passed in
+  ``kernel-crc32-uoc``.
 
 Cases not covered yet
 ---------------------
