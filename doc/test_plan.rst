@@ -1392,7 +1392,6 @@ Known weaknesses
   restart at zero only on reset, so a wrap needs 2^64 cycles.
   ``counter_wrap`` checks only the carries of CNT_CYCLES out of its low 16
   bits, and the saturation of the idle timer.
-
 - The instruction cache data reads are seen by the names that the
   specification gives its arrays (``g_way[N]`` and ``u_data``). A macro of
   another unit with the same names would be counted with them.
