@@ -118,7 +118,10 @@ Corners
      - RVT, FF, 0.77 V, 25 C
 
 Every step of the flow reads both corners (``CORNERS``), timing repair
-looks at both, and the layout table gives setup and hold slack at each. The
+looks at both, and the layout table gives setup and hold slack at each.
+Hold is repaired to 10 ps beyond zero (``HOLD_SLACK_MARGIN``), because the
+micro-op cache data banks, repaired to zero before routing, ended 2.4 ps
+short of hold at WC once routed. The
 fakeram macros have one timing view, which is read at both corners.
 Both corners use the parasitics extracted from the routed layout. The flow
 reports the worst slack over both corners together, so ``pnr/corners.tcl``

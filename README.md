@@ -26,36 +26,42 @@ predictor ══2══► FTQ (32) ══2══► U1 ────┬─► re
 - Fetch target queue of 32 blocks, two enqueued per cycle, page-run
   translation through the ITLB port with up to four lookups outstanding,
   four breakpoint comparators, two blocks presented to U1 from registers
-  with a pair flag computed as each is loaded, retention until a younger block's micro-op is taken, redirect, and resync
-  from the oldest instruction not yet delivered.
+  with a pair flag computed as each is loaded, retention until a younger
+  block's micro-op is taken, redirect, and resync from the oldest
+  instruction not yet delivered.
 - Instruction cache of 64 KiB, 4 ways and 64-byte lines, with the tags of
   each way in two banks by set parity and the data in two banks by half
   line, so that two blocks are read per cycle when their reads do not
   collide, a redo queue behind a block that replays or misses, way
-  prediction and replay, tag and data parity with invalidate and refetch, one L2 miss
-  with fill forwarding, fill errors, snoops (including ways whose tag fails
-  parity), poison of a snooped miss, fence.i and eviction notices.
+  prediction and replay, tag and data parity with invalidate and refetch,
+  one L2 miss with fill forwarding, fill errors, snoops (including ways
+  whose tag fails parity), poison of a snooped miss, fence.i and eviction
+  notices.
 - Aligner with an 8-window fetch buffer on credit, two windows per cycle,
   a parallel-prefix boundary search with the second window's carry chosen
-  from both values, straddling instructions across windows and pages, the
-  dangling halfword handed over from the micro-op cache, and a 16-entry
-  instruction queue from which groups of up to five instructions are taken
-  across any number of blocks of consecutive sequence numbers.
+  from both values, a stage register between the search and the
+  instruction queue write, straddling instructions across windows and
+  pages, the dangling halfword handed over from the micro-op cache, and a
+  16-entry instruction queue from which groups of up to five instructions
+  are taken across any number of blocks of consecutive sequence numbers.
 - Decoder for RV64GC with Zicsr and Zifencei, illegal-instruction detection,
   lui/addi, auipc/addi, auipc/jalr and slli/srli fusion, nop elimination, and
   fault, breakpoint and partial-instruction micro-ops.
-- Micro-op cache of 32 sets by 8 ways of six-micro-op lines, tags in flops,
-  two lookups per cycle (the second keyed on the first's carry-out), two
-  data banks read one line each per cycle behind a buffer of the last four
-  lines read, so that two lines per cycle come from any mix of buffer and
-  banks, a 6-wide packer, entries of one to three lines and zero-micro-op
-  entries keyed without their end, which serve every block that ends at one
-  of their cuts and read only the lines it needs, at most three ways per window,
-  inclusion pointers with invalidation by eviction notice, ASID, sfence.vma
-  and fence.i, a check of every block that the aligner takes so that a served
-  block is never built, a build buffer that replaces shorter entries, pinned ways, used
+- Micro-op cache of 32 sets by 8 ways of six-micro-op lines with tags in
+  flops. Entries are keyed without their end and keep a mask of cuts, so
+  one entry serves every block from its start that ends at one of its cuts,
+  and a served block reads only the lines it needs. Two lookups per cycle
+  (the second keyed on the first's carry-out), two data banks behind a
+  buffer of the last four lines read, so that two lines per cycle come from
+  any mix of buffer and banks, and a 6-wide packer. Entries of one to three
+  lines and zero-micro-op entries, at most three ways per window, inclusion
+  pointers with invalidation by eviction notice, ASID, sfence.vma and
+  fence.i. Every block that the aligner writes is checked against the tags,
+  so a served block never holds the build buffer, and a longer block
+  replaces a shorter entry of its key in one tag write. Pinned ways, used
   marks that keep entries that hit from being evicted by their own window's
-  builds, and a 512-entry reuse filter. Sets 8 to 64 and ways 4 to 8 are parameters.
+  builds, and a 512-entry reuse filter. Sets 8 to 64 and ways 4 to 8 are
+  parameters.
 - Path controller with per-block path choice at U1 for up to two blocks per
   cycle on either path, legacy pairs offered to the instruction cache from a
   four-entry issue queue, block-ordered writes into the queue with any
@@ -68,7 +74,10 @@ predictor ══2══► FTQ (32) ══2══► U1 ────┬─► re
 - Register block with the full map and a C header in `include/`.
 
 The ports, micro-op format, stream rules and registers are specified in
-[doc/interface.rst](doc/interface.rst).
+[doc/interface.rst](doc/interface.rst), the units in
+[doc/microarchitecture.rst](doc/microarchitecture.rst), the tests in
+[doc/test_plan.rst](doc/test_plan.rst) and the layout in
+[doc/layout.rst](doc/layout.rst).
 
 ## Running
 
@@ -76,31 +85,27 @@ The ports, micro-op format, stream rules and registers are specified in
 make test SEED=11     # reference model, aligner and micro-op cache testbenches, top-level harness
 make lint             # Verilator -Wall and slang
 make elab             # synthesis lint: no latches, loops, undriven or multiply driven nets
-make model            # protocol models (outside CI)
+make coverage         # line, branch and cover point coverage over the runs of make test
 make formal           # SymbiYosys proofs on the queue, write order, decoder and micro-op cache
+make mutants          # the 30 planted faults of dv/mutants, each against its own test
+make model            # protocol models (outside CI)
 make synth            # synthesis at the slow corner, with a timing and area summary
 make pnr              # layout of the units at both corners, with equivalence (outside CI)
 make gate             # the synthesized netlist from unknown state, in the four-state simulator
+make sim4             # make test in the four-state simulator
 build/tk_harness --elf sw/loops/crc32.elf --commits build/sw/crc32.commits --uoc on \
   --mispredict 0.05 --l2-latency 24 --rename-stall 0.3 --seed 11
 ```
 
-`.ci/run` installs what it needs and runs lint, test, elab, the mutants of
-the units whose tests pass (`make mutants-ci`), each mutant against its own
-named test, and the formal proofs, and prints the time of each step with the
-load average. The proof tools are not installed by it.
-`make test` builds and runs its four parts under one make with `JOBS`
-slots, and Verilator's own make joins that job server, so the unit
-testbenches, the top-level harness and the seven parameter builds share the
-cores and each run starts once its build is done. The parameter builds link
-the top-level harness objects instead of compiling them again. Every Verilator build compiles
-through ccache when it is installed, with the cache in `build/ccache`, so a
-mutant rebuilds only the C++ files that its line changes. CI does not rerun
-an equivalence proof of a surviving mutant whose recorded input digest still
-matches, and reruns it otherwise. `make mutants-equiv` reruns every proof and
-records the digests (see [dv/mutants/README.rst](dv/mutants/README.rst)). The
-time CI took on a clean checkout with an empty HOME is under known issues.
-The tools that run each step are listed in [tools/README.rst](tools/README.rst).
+`.ci/run` installs what it needs and runs lint, test, elab, coverage,
+formal and mutants, and prints the time of each step with the load
+average. `make test` builds and runs its four parts under one make with
+`JOBS` slots, and Verilator's own make joins that job server. The parameter
+builds link the top-level harness objects instead of compiling them again.
+Every Verilator build compiles through ccache when it is installed, with the
+cache in `build/ccache`, so a mutant rebuilds only the C++ files that its
+line changes. The tools that run each step are listed in
+[tools/README.rst](tools/README.rst).
 
 The architectural instruction order comes from QEMU user mode, not Spike,
 which no package registry here serves (see [sw/README.rst](sw/README.rst)).
@@ -109,53 +114,81 @@ which gives the self-modifying program its patched bytes.
 
 ## Measured results
 
-Every figure below was measured by `make test SEED=11`, which prints it.
-Legacy instructions per cycle are measured with rename always ready and no
-planted mispredictions, over the whole program, against the 3.6 target.
+Every figure in this section was measured by `make test SEED=11`, which
+prints it, unless another target is named. Legacy instructions per cycle are
+measured with rename always ready and no planted mispredictions, over the
+whole program, against the 3.6 target.
 
 | kernel | instructions | legacy IPC | target 3.6 |
 |---|---|---|---|
 | collatz | 41,181 | 3.97 | met |
 | compressed | 48,653 | 3.87 | met |
-| crc32 | 57,703 | 3.96 | met |
+| crc32 | 57,703 | 3.97 | met |
 | fusion | 56,740 | 4.00 | met |
-| matmul | 33,904 | 3.92 | met |
+| matmul | 33,904 | 3.94 | met |
 | memcpy | 64,329 | 3.97 | met |
 | nops | 55,823 | 3.91 | met |
 | saxpy | 62,189 | 3.97 | met |
-| sort | 48,415 | 3.95 | met |
+| sort | 48,415 | 3.96 | met |
 | strings | 54,704 | 3.96 | met |
 
-The micro-op cache figures are printed by the same target, per kernel. The
-share of micro-ops from the cache and the data reads per 1,000 instructions
-come from the kernel runs with the cache on and off (5% planted
-mispredictions, rename stalled 30% of cycles, L2 latency 24). Micro-ops per
-cycle from the cache are measured with rename always ready and no planted
-misprediction, over the hit runs of 32 cycles or more in which every micro-op
-taken came from the cache (doc/test_plan.rst, "Target measurement").
+### Micro-op cache
 
-| kernel | from the cache (85%) | fewer data reads (80%) | micro-ops per cycle (5.5) |
-|---|---|---|---|
-| collatz | 50.8% missed | 42% missed | 5.10 missed |
-| compressed | 77.2% missed | 52% missed | 5.99 met |
-| crc32 | 54.2% missed | 27% missed | 5.12 missed |
-| fusion | 79.8% missed | 56% missed | 5.63 met |
-| matmul | 65.4% missed | 47% missed | 5.99 met |
-| memcpy | 81.7% missed | 48% missed | 5.55 met |
-| nops | 73.6% missed | 48% missed | no hit run, missed |
-| saxpy | 76.7% missed | 47% missed | 5.99 met |
-| sort | 78.6% missed | 49% missed | 5.97 met |
-| strings | 49.4% missed | 33% missed | 5.81 met |
+The share of micro-ops from the cache and the instruction cache data reads
+per 1,000 instructions come from the kernel runs with the cache on and off at
+the same seed (5% of blocks mispredicted, rename stalled 30% of cycles, L2
+latency 24). The share counts every micro-op delivered, wrong path included.
+The target runs (`kernel-NAME-target`, `kernel-NAME-target-uoc`) plant their
+mispredictions as a branch predictor makes them: a conditional branch goes
+its other way, an indirect jump or a return goes to another target it had
+earlier in the trace, and the wrong path follows the program's own code until
+rename redirects. The stress runs (`kernel-NAME`, `kernel-NAME-uoc`) send a
+block to a random halfword or end it at one, and are kept as a harder
+stimulus. The targets are measured on the target runs. Micro-ops per cycle
+from the cache (`upc-NAME`) are measured with rename always ready and no
+planted misprediction, over the hit runs of 32 cycles or more in which every
+micro-op taken came from the cache (doc/test_plan.rst, "Target
+measurement").
 
-The throughput measurement is memcpy, whose five hit runs cover every
-micro-op the cache delivered (5.55 per cycle). The directed test
-`uoc_ten_uops`, a window of ten micro-ops in two lines, streams at 6.00.
-nops gave no hit run of 32 cycles in which every micro-op came from the
-cache, so it has no figure (see the known issues). The kernel runs with the
-cache on and the `upc-` runs also print `FIGURES` lines, which sort every
-legacy micro-op by the block it came from and why that block went to the
-legacy path, and count what ended each hit run (doc/design_review.rst,
-"Micro-op cache figures").
+| kernel | share, target runs (85%) | fewer data reads, target runs (80%) | share, stress runs | fewer data reads, stress runs | micro-ops per cycle (5.5) |
+|---|---|---|---|---|---|
+| collatz | 86.5% met | 92.2% met | 75.1% | 55.3% | 5.52 met |
+| compressed | 94.9% met | 94.1% met | 85.0% | 56.1% | 5.99 met |
+| crc32 | 86.5% met | 92.3% met | 66.2% | 41.7% | 6.00 met |
+| fusion | 91.3% met | 74.1% missed | 85.2% | 57.8% | 5.76 met |
+| matmul | 93.3% met | 96.4% met | 77.6% | 52.4% | 5.99 met |
+| memcpy | 97.6% met | 91.4% met | 86.4% | 48.7% | 6.00 met |
+| nops | 91.9% met | 76.5% missed | 82.1% | 50.1% | 5.76 met |
+| saxpy | 97.9% met | 98.0% met | 81.8% | 49.9% | 6.00 met |
+| sort | 92.8% met | 94.8% met | 83.1% | 50.2% | 5.98 met |
+| strings | 68.9% missed | 82.1% met | 65.1% | 39.8% | 5.84 met |
+
+Under the target runs the share reaches 85% on 9 of the ten kernels and the
+data reads fall by 80% or more on 8, but both hold together on 7 kernels
+(collatz, compressed, crc32, matmul, memcpy, saxpy, sort), one short of the eight the requirements ask for (see
+the known issues). Every kernel's `upc-` run passes 5.5 micro-ops per cycle.
+The directed tests `uoc_ten_uops` (a window of ten micro-ops in two lines)
+and `buffer_one_bank` (a loop whose lines all sit in one bank, read
+through the line buffer) stream at 6.00.
+
+The same runs on the tree before entries were keyed without their end
+(commit bfc1f2f) gave the figures below, measured with the same runs once
+the target runs were in the harness. doc/design_review.rst ("Micro-op cache
+figures") breaks both trees down per loss class (wrong path, unprobed
+cached, missed cached, cold).
+
+| kernel | share, target runs | fewer data reads, target runs | share, stress runs | fewer data reads, stress runs | micro-ops per cycle |
+|---|---|---|---|---|---|
+| collatz | 69.5% | 76.5% | 50.8% | 42.2% | 5.10 |
+| compressed | 94.6% | 93.7% | 77.2% | 52.2% | 5.99 |
+| crc32 | 74.0% | 79.5% | 54.2% | 26.8% | 5.12 |
+| fusion | 90.8% | 73.9% | 79.8% | 55.7% | 5.63 |
+| matmul | 88.4% | 94.3% | 65.4% | 46.6% | 5.99 |
+| memcpy | 90.8% | 88.5% | 81.7% | 47.7% | 5.55 |
+| nops | 88.7% | 72.4% | 73.6% | 48.2% | none |
+| saxpy | 91.7% | 95.3% | 76.7% | 47.0% | 5.99 |
+| sort | 89.4% | 92.3% | 78.6% | 48.9% | 5.97 |
+| strings | 53.2% | 73.4% | 49.4% | 32.8% | 5.81 |
 
 The miss bound is measured by the test `power_miss_bound`, from the cycle U1
 sends a block to the legacy path in stream mode to the cycle the instruction
@@ -166,43 +199,127 @@ timer saturated in the longest).
 |---|---|---|---|---|
 | worst U1 to I1, cycles (bound 4) | 1 | 2 | 3 | 4 |
 
+### Tests
+
 `make test SEED=11` runs the reference model's self-check, the aligner
-testbench (40 tests), the micro-op cache testbench (57 tests at 32x8 and
-64x8 sets by ways and 55 at 8x4 and 4x2, and nine pinned runs at seeds that
-once failed) and 145 top-level runs, which include seven parameter builds
-(micro-op cache 8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue 24), sixteen
-tests of the two-block legacy path, eleven tests of prefix hits,
-replacement and the line buffer, and ten `mix-` runs of the kernels with
-other L2 latencies, misprediction rates, rename stalls and snoop rates.
-After the prefix tests were added, `make test-uop-cache` and the harness
-runs were run again on this tree: the tests listed as known issues fail and
-every other test and run passes. The parameter builds, the aligner
-testbench and the model self-check were not run again. `make
-lint` and `make elab` pass. `make model` checks the two protocol models
-(1,677,030 and 811,861 states, both under a minute), and was not rerun this
-time because neither model changed. The mutant results are in
-[dv/mutants/README.rst](dv/mutants/README.rst).
+testbench (40 tests), the micro-op cache testbench (58 tests at 32x8 and
+64x8 sets by ways and 56 at 8x4 and 4x2, where two tests that need six sets
+of one bank parity are skipped and say so, and nine pinned runs at seeds
+that once failed) and 171 top-level runs. These are 44 kernel runs (every
+kernel with the cache off and on, under the stress and the target
+mispredictions, and sort and fusion with snoops and upsets), 10 `ipc-` and
+10 `upc-` runs, 10 `mix-` runs with other L2 latencies, misprediction
+rates, rename stalls and snoop rates, the self-modifying program with the
+cache on and off, 88 directed tests and seven parameter builds (micro-op
+cache 8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue 24). On this tree every
+test and run passes, and `KNOWN_FAILING_RUNS` and `UOP_CACHE_KNOWN_FAILING`
+are empty. `make lint` and `make elab` pass.
+
+Every top-level run checks the delivered stream against the reference model
+and QEMU's order, and a monitor gives each instruction cache line a
+generation that L2 advances at every snoop, so a micro-op built from bytes
+of an older generation that is delivered after the snoop's ack fails the
+run (doc/test_plan.rst, "Stale delivery"). The test `uoc_snoop_rewrite`
+rewrites every snooped line into another of three equivalent encodings, and
+`uoc_evict_fused` evicts a line under its cached fused pair with a snoop in
+flight and a refill parity error, at four seeds. Both checks caught each of
+two faults planted in copies of the RTL (an ignored eviction notice and a
+lost second inclusion pointer), which are deliberate test bugs listed in
+doc/test_plan.rst ("Planted faults").
+
+`make sim4` runs the same test flow in the four-state simulator. On the
+final RTL it passed the model check, the aligner testbench (40 of 40), the
+micro-op cache testbench at every size and its pinned runs, and all 171
+top-level runs, in 648 s.
+
+`make mutants` applies each of the 30 one-line faults of
+dv/mutants/mutants.tsv (deliberate test bugs, drawn once across the units,
+half in control logic) to a copy of the tree and runs its named test. In the
+final `.ci/run` it took 310 s: 24 rows were killed, four (M05, M20, M31,
+M35) are proved equal to the design from reset, and two (M09, M27) are
+waived with their reasons (dv/mutants/README.rst).
+
+The final `.ci/run` on a clean clone with an empty HOME (`env -i
+HOME=$(mktemp -d) PATH=$PATH CI=true .ci/run`, 8 cores shared with the
+four-state run and the layout) passed every step in 1,095 s, under the
+half-hour aim:
+
+| step | time |
+|---|---|
+| `make -k -j8 -O lint` | 22 s |
+| `make -k test SEED=11` | 312 s |
+| `make elab` | 1 s |
+| `make coverage SEED=11` | 157 s |
+| `make formal FORMAL_JOBS=8` | 290 s |
+| `make mutants SEED=11` | 310 s |
+| all, with the package installs | 1,095 s |
+
+### Coverage
+
+`make coverage` builds the top-level harness, the aligner testbench and the
+micro-op cache testbench at 32x8 once each with Verilator's line, branch and
+user coverage, runs on them the runs of `make test` (the parameter builds
+apart), merges the counts and reports them by unit (doc/test_plan.rst,
+"Coverage"). It fails below 90% of lines or branches, on a cover point that
+was missed and is not excluded, and on an exclusion that matches nothing.
+The figures below are those the final `.ci/run` printed.
+
+| unit | lines | branches |
+|---|---|---|
+| FTQ | 272 of 272 | 68 of 68 |
+| instruction cache | 475 of 477 | 184 of 184 |
+| aligner | 216 of 216 | 90 of 90 |
+| decoder | 525 of 526 | 159 of 160 |
+| micro-op cache | 1,113 of 1,118 | 343 of 347 |
+| path controller | 206 of 208 | 72 of 72 |
+| micro-op queue | 120 of 120 | 42 of 42 |
+| registers | 135 of 135 | 22 of 22 |
+| top level | 83 of 87 | 22 of 24 |
+| RAM and clock gate wrappers | 3 of 3 | 2 of 2 |
+| `rtl/` | 3,148 of 3,162 (99.6%) | 1,004 of 1,011 (99.3%) |
+
+114 of the 118 cover points were hit, and four are excluded in
+dv/coverage/exclusions.tsv, each with its reason (see the known issues). No
+covergroup is defined in the design or the testbenches.
 
 ### Formal proofs
 
-`make formal` runs SymbiYosys proofs on the queue, the write order, the
-decoder and a micro-op cache of 4 sets by 2 ways, with colored specimen
-instructions. The properties, their engines, what each proof covers and
-its assumptions are in doc/test_plan.rst ("Formal proofs"). Every figure
-below was printed by `make formal`, two proofs at a time.
+`make formal` runs SymbiYosys proofs, built from the shipped RTL with
+smaller parameters (a micro-op cache of 4 sets by 2 ways, a queue of 12
+entries, an FTQ of 4 blocks, 2 for inclusion), over colored specimen
+instructions, with the initial-value and counter abstractions of the two
+reference documents. The properties, what each proof covers, its
+assumptions and abstractions are in doc/test_plan.rst ("Formal proofs").
+Every property also runs as a concurrent assertion bound into the front end
+in every top-level run. The times are those the final `.ci/run` printed
+for `make formal`, eight proofs at a time.
 
-| property | proof | result | time |
+| property | proof | engine | result | time |
+|---|---|---|---|---|
+| ordering of two addresses | `write_order-safe`, `queue-safe` | smtbmc yices | unbounded (k-induction, depth 3) | 36 s, 18 s |
+| fused pair behind an eliminated nop | `fusion-safe` | abc bmc3 | bounded, depth 10 | 78 s |
+| breakpoint pair: the armed instruction never from the micro-op cache | `write_order-safe` | smtbmc yices | unbounded | (above) |
+| breakpoint pair: the earlier instruction delivered | `write_order-fair`, `queue-fair` | abc pdr, smtbmc yices | unbounded, when the paths and the queue answer at once | 11 s, 9 s |
+| inclusion | `inclusion-safe` | smtbmc bitwuzla | bounded, depth 19 | 290 s |
+| nothing lost or duplicated | `write_order-safe`, `queue-safe` | smtbmc yices | unbounded | (above) |
+| delivery within a bound | `queue-fair` | smtbmc yices | unbounded (k-induction, depth 3) | (above) |
+
+The cover tasks `fusion-cover` and `inclusion-cover` show that each checked
+case is reached within the proof's depth (an eviction under a valid entry at
+step 15 of 17, in 186 s), and that the pair and the instruction before it
+reach the decoder in the orders checked (within depth 10, in 13 s).
+
+### Protocol models
+
+`make model` (outside CI) checks two Murphi models with rumur
+(doc/protocol_models.rst). The build model now keys entries without their
+end and covers replacement and the line buffer. `make model-faults` finds
+all 24 planted faults of the two models.
+
+| model | states | rules fired | time |
 |---|---|---|---|
-| ordering of two addresses | `write_order-safe`, `queue-safe` | unbounded (k-induction) | 43 s, 21 s |
-| fused pair with an eliminated nop | `fusion-safe` | bounded, depth 10 | 100 s |
-| breakpoint pair: never from the cache | `write_order-safe` | unbounded (k-induction) | (above) |
-| breakpoint pair: earlier one delivered | `write_order-fair`, `queue-fair` | unbounded (PDR, k-induction), in an environment that answers at once | 10 s, 9 s |
-| inclusion | `inclusion-safe` | bounded, depth 19 | 331 s |
-| nothing lost or duplicated | `write_order-safe`, `queue-safe` | unbounded (k-induction) | (above) |
-| delivery within a bound | `queue-fair` | unbounded (k-induction) | (above) |
-
-The same properties run as concurrent assertions, bound into the front end,
-in every `test-top` run, and `make test-top` passed all 134 runs with them.
+| tk_messages | 1,677,030 | 9,589,873 | 57 s |
+| tk_build | 1,233,615 | 10,332,406 | 96 s |
 
 ### Synthesis
 
@@ -216,16 +333,37 @@ ten worst paths and the cell count and area, and fails on negative slack.
 
 | design | worst setup slack | cells | area |
 |---|---|---|---|
-| full front end | -35.4 ps | 419,907 | 96,486 um2 |
-| legacy front end, before the micro-op cache joined the top level | +42.8 ps | 123,534 | 44,086 um2 |
+| full front end | +35.9 ps | 499,196 | 106,767 um2 |
+
+| slack | start | end |
+|---|---|---|
+| +35.9 ps | FTQ presentation slot | micro-op cache reuse filter, through U1 |
+| +36.8 ps | micro-op cache allocation plan, first stage | allocation plan, second stage |
+| +37.6 to +38.5 ps (eight paths) | FTQ presentation slot | micro-op cache reuse filter, through U1 |
 
 The area includes the macros: eight 128x64 tag macros, eight 256x256 and
 eight 256x32 data macros for the instruction cache, and twenty-six 128x64
-for the micro-op cache data. All 62 failing endpoints of the full design run
-from the aligner's fetch buffer picks into the instruction queue entries (44
-cells, see the known issues). The micro-op cache tags plan a build's ways
-over two registered stages, which took the full design from -2,481.7 ps to
-within the clock everywhere else.
+for the micro-op cache data. The clock is met with +35.9 ps, short of the
++100 ps we aim for so that layout does not reopen it (see the known
+issues). The worst endpoint of each unit in the same run:
+
+| unit | worst slack |
+|---|---|
+| micro-op cache reuse filter | +35.9 ps |
+| micro-op cache tags and plan | +36.8 ps |
+| micro-op cache build | +64.0 ps |
+| aligner | +94.2 ps |
+| micro-op cache data banks and packer | +116.3 ps |
+| path controller | +152.5 ps |
+| instruction cache | +153.8 ps |
+| FTQ | +163.9 ps |
+| registers | +258.0 ps |
+| decoder | +266.4 ps |
+| micro-op queue | +307.8 ps |
+
+The aligner's failing path of the tree before (-35.4 ps, from the fetch
+buffer picks into the instruction queue) is gone since a stage register
+sits between the boundary search and the queue write.
 
 ### Layout
 
@@ -233,28 +371,32 @@ The full front end is past the requirements' limit of 40,000 cells for a
 block laid out whole, so `make pnr` lays out units one after another, each
 synthesized alone, taken from floorplan to GDS by OpenROAD-flow-scripts at
 the WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) corners with one
-425 MHz clock, and proved equal to its RTL. The flow, its constraints and
-the units left out are described in [doc/layout.rst](doc/layout.rst). Every
-figure below was printed by `make pnr` (slack in ps, area and die in um2,
-minutes of wall time with two cores on a shared machine), which took 35
-minutes for the seven units.
+425 MHz clock, and proved equal to its RTL by the equivalence tool. The
+flow, its constraints and the units left out are described in
+[doc/layout.rst](doc/layout.rst). The figures below were printed by `make
+pnr` on the final RTL and config (slack in ps, area and die in um2, minutes
+of wall time). Six units ran in one `make pnr` with three cores each. The
+micro-op cache data banks stopped there on a full disk and were run again
+alone with `make pnr-tk_uop_cache_data` on six cores.
 
 | unit | size | cells synthesized | cells routed | area | die | macros | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | minutes |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| tk_path_ctrl | shipped | 4,528 | 8,545 | 887 | 2,358 | 0 | 864.2 | 29.0 | 1144.5 | 13.5 | 0 | 0 | equal | 2 |
-| tk_decoder | shipped | 8,038 | 10,936 | 1,200 | 3,777 | 0 | 670.2 | 35.6 | 1309.6 | 13.9 | 0 | 0 | equal | 2 |
-| tk_uop_queue | ENTRIES=24 | 31,659 | 43,727 | 5,507 | 16,270 | 0 | 460.3 | 79.8 | 994.5 | 28.9 | 0 | 0 | equal | 5 |
-| tk_ftq | shipped | 23,770 | 30,195 | 3,849 | 12,107 | 0 | 426.9 | 71.5 | 1122.5 | 26.3 | 0 | 0 | equal | 3 |
-| tk_aligner | shipped | 56,734 | 73,030 | 8,156 | 24,332 | 0 | 87.4 | 63.0 | 1031.8 | 18.9 | 0 | 0 | equal | 10 |
-| tk_icache | shipped | 38,030 | 68,345 | 35,479 | 112,614 | 24 | 42.8 | 22.2 | 865.6 | 36.2 | 0 | 0 | equal | 6 |
-| tk_uop_cache_data | shipped | 49,144 | 76,061 | 18,827 | 57,655 | 26 | 236.5 | 28.4 | 896.8 | 32.9 | 0 | 0 | equal | 6 |
+| tk_path_ctrl | shipped | 4,536 | 8,611 | 890 | 2,360 | 0 | 806.1 | 20.3 | 1116.8 | 12.6 | 0 | 0 | equal | 1 |
+| tk_decoder | shipped | 8,038 | 11,217 | 1,227 | 3,777 | 0 | 674.3 | 55.0 | 1313.8 | 19.2 | 0 | 0 | equal | 1 |
+| tk_uop_queue | ENTRIES=24 | 31,659 | 45,691 | 5,668 | 16,270 | 0 | 453.4 | 80.2 | 984.3 | 31.1 | 0 | 0 | equal | 4 |
+| tk_ftq | shipped | 23,772 | 29,877 | 3,832 | 12,093 | 0 | 478.1 | 82.2 | 1158.5 | 30.9 | 0 | 0 | equal | 2 |
+| tk_aligner | shipped | 53,372 | 72,704 | 8,206 | 23,658 | 0 | 311.6 | 73.3 | 932.8 | 30.9 | 0 | 0 | equal | 5 |
+| tk_icache | shipped | 36,705 | 68,160 | 35,282 | 111,993 | 24 | 104.5 | 29.2 | 796.8 | 33.8 | 0 | 0 | equal | 3 |
+| tk_uop_cache_data | shipped | 72,371 | 103,921 | 21,836 | 66,985 | 26 | 120.5 | 12.6 | 799.4 | 25.7 | 0 | 0 | equal | 3 |
 
 Every unit meets setup and hold at both corners with no timing exception,
-and every net is routed with no DRC violation. The aligner and the
-instruction cache miss the clock at synthesis and meet it after layout. The
+and every net is routed with no DRC violation. The first layout of the data
+banks with their line buffer ended 2.4 ps short of hold at WC, so hold is
+now repaired to 10 ps beyond zero in every unit (pnr/config.mk). The
 micro-op cache outside its data banks is not laid out, because it
-synthesizes to 103,326 cells even at 8 sets by 4 ways, as measured by
-`make pnr-synth-tk_uop_cache PNR_PARAMETERS_tk_uop_cache='SETS=8 WAYS=4'`.
+synthesized to 103,326 cells even at 8 sets by 4 ways before the prefix
+change (`make pnr-synth-tk_uop_cache PNR_PARAMETERS_tk_uop_cache='SETS=8
+WAYS=4'`).
 
 ### Gate-level tests
 
@@ -267,145 +409,117 @@ netlist.
 
 | target | result |
 |---|---|
-| `make gate-reset` | passed: all 19 control outputs known in every one of the 64 cycles after reset |
-| `make gate-kernel` | passed: crc32, 57,703 instructions in 24,484 cycles, 54.2% of micro-ops from the micro-op cache, as in the RTL run |
+| `make gate-reset` | passed: every control output known in each of the 64 cycles after reset |
+| `make gate-kernel` | passed: crc32, 57,703 instructions in 23,230 cycles, 66.2% of micro-ops from the micro-op cache, as in the RTL run `kernel-crc32-uoc` |
 
-The monitor ports exist in simulation only, so the tests that time the wake
-or count pairs do not run on the netlist (doc/layout.rst).
+The monitor ports exist in simulation only, so the gate-level kernel runs
+with `--no-monitors`, without the generation monitor, and the tests that
+time the wake or count pairs do not run on the netlist (doc/layout.rst).
 
 ## Known issues
 
-- The micro-op cache does not yet follow the specification's prefix rules.
-  It keys entries by their end, builds a block that ends at no cut of a
-  longer entry, builds a longer block as a second entry instead of
-  replacing the shorter one, keeps a served block out only in the write
-  slot, and has no line buffer. The tests of these rules fail and are listed
-  in `KNOWN_FAILING_RUNS` (dv/tests.mk, five `prefix_` and `buffer_` runs)
-  and `UOP_CACHE_KNOWN_FAILING` (dv/uop_cache/uop_cache.mk, 22 unit tests),
-  each with its reason.
-- The micro-op cache misses its share and data-read targets on every kernel
-  (table above). We made three attempts: the bank and window budget of the
-  first build, the used marks (doc/design_review.rst, C5), and a breakdown of
-  every legacy micro-op by the block it came from (doc/design_review.rst,
-  "Micro-op cache figures", printed by the `kernel-*-uoc` and `upc-*` runs).
-  The breakdown shows three limits. With 5% planted mispredictions, 7% to
-  16% of all micro-ops come from wrong-path blocks on the legacy path, which
-  bounds collatz and matmul below 85% and crc32's read reduction near 45%.
-  Windows that need four or five lines keep three, because the requirements
-  allow at most three ways per window (trials with four and six ways raised
-  the share but cannot be built). In legacy mode only taken targets are
-  looked up (C7, tried and not worth its cost).
-- The micro-op cache figures in the table above predate prefix hits and the
-  check at stage P, which keeps blocks that an entry serves out of the build
-  buffer (C6). They are measured again once the line buffer of the data
-  banks joins the same tree.
-- Micro-ops per cycle miss 5.5 on crc32 and collatz (C8, C9; collatz's
-  two-block loop of five micro-ops cannot pass 5 within two blocks per
-  cycle).
-- Pipelining the micro-op cache tags for the clock (C10, C11) made a build
-  wait one more cycle for its slot, and starting a build on the oldest
-  eligible block of a decode group mended a loop that was never cached
-  (`test-uoc_straddle_snoop-seed8`). Between them the seed-11 share moved
-  against the tree before them (table above): crc32 56.1% to 54.2%, strings
-  52.4% to 49.4%, nops 77.3% to 73.6% and compressed 79.4% to 77.2%, while
-  sort and matmul rose. The data-read reduction fell on crc32 (35% to 27%),
-  strings and compressed (3 points each) and rose on collatz and fusion (3
-  points each). At seeds 12 and 13 the start rule alone moved the same
-  kernels by -5 to +3.4 points in both directions (averages over seeds 11
-  to 13 from -1.9 to +0.1 points), so part of it is the wrong paths
-  diverging, but a small real loss is not ruled out.
-- `test-decode_sweep` takes about 13 seconds alone, but it once exceeded the
-  120-second run timeout while seven parameter builds and other jobs loaded
-  the machine.
+- The share and data-read targets hold together on seven kernels, not
+  eight. Under the target runs the share reaches 85% on nine kernels
+  (strings gives 68.9%) and the data reads fall by 80% on eight (fusion
+  74.1%, nops 76.5%). The breakdown (doc/design_review.rst, "Micro-op cache
+  figures") puts most of strings' loss on cached code that missed or was not
+  probed, which an earlier breakdown traced to the window budget of three
+  ways (C5), and most of the loss of fusion and nops on wrong paths, which
+  read the instruction cache in both runs. The stress runs, whose wrong
+  paths start at random halfwords, reach the share on three kernels and the
+  read target on none. Keying entries without their end, keeping served
+  blocks out of the build buffer and the line buffer are this round's
+  attempt, after three earlier ones (the bank and window budget, the used
+  marks and the loss breakdown). A fourth way per window, which trials
+  showed would help, is beyond the requirements' three.
+- collatz's hot loop of 1 + 4 micro-ops in two blocks cannot pass 5.0
+  micro-ops per cycle at two blocks per cycle (R21), and no third lookup is
+  added for it. Its `upc-collatz` figure of 5.52 averages every hit run of
+  32 cycles or more, so it is not a figure of that loop.
+- `make synth` meets the 425 MHz clock with +35.9 ps, short of the +100 ps
+  margin we aim for so that placement and routing do not reopen it (the
+  requirement is no negative slack). Two attempts this round moved the worst
+  path out of the aligner (a stage register before the instruction queue
+  write) and out of the micro-op cache build (registered row and set
+  selects, and the start's compares worked out per slot). What is left runs
+  from the FTQ's presentation slot through U1 into the reuse filter, and
+  through the allocation plan's second stage. Synthesis trades spare time
+  for area against its own layout estimate, so untouched paths move by tens
+  of picoseconds between runs.
+- The RTL is 13,430 lines (`wc -l` of rtl/*.sv and rtl/*.svh), above the
+  7,000 to 9,000 the requirements expect. The FTQ, the instruction cache
+  and the micro-op cache tags and build are now split into modules, but
+  four files still pass 600 lines with their declarations and assertions:
+  tk_frontend.sv (781, mostly wiring between the units), tk_decode_slot.sv
+  (630), tk_uop_cache_tags.sv (609) and tk_pkg.sv (605). Their lines of
+  logic were not counted.
+- Two mutants are waived (dv/mutants/README.rst). M09 and M27 change only
+  what reaches a RAM macro's pins, so no proof on their own module can show
+  them equal, and no test sees them. M09's reason rests on reading the RTL.
 - The micro-op cache data banks carry no parity, so an upset there is
   delivered on every hit and not recorded (doc/design_review.rst, C3). The
   harness injects upsets only into the instruction cache.
-- `make synth` misses the 425 MHz clock by 35.4 ps (table above), at 62
-  endpoints from the aligner's fetch buffer picks into the instruction queue
-  entries. A run two commits earlier, before the build buffer registered
-  U1's legacy blocks, missed by 60.3 ps in the micro-op cache build and tags
-  with the aligner passing, so small changes move paths elsewhere by 100 to
-  200 ps. This round made four attempts (the tags' plan in two stages, the
-  pseudo-LRU update a cycle late, the fetch buffer's flags picked by pop
-  count, the U1 legacy block registered in the build), and the clock is
-  still missed.
-- The RTL is above the 7,000 to 9,000 lines (`wc -l` of rtl/*.sv and
-  rtl/*.svh) that the requirements expect. The micro-op cache tags and build
-  are split into modules of at most 450 lines of logic (tk_uop_cache_tags.sv
-  has 609 lines with its assertions), and tk_ftq.sv (856 lines) and
-  tk_icache.sv (799) are still past the requirements' split guide of about
-  600 lines of logic.
-- Mutants M09, M31 and M35 change a reset value and are counted as proved
-  equal, but the equivalence tool does not compare reset values (M31 passed
-  although it changes a port in the first cycle after reset), so these rows
-  rest on the reasons written in dv/mutants/equivalent.tsv. M27 (micro-op
-  cache) survives, cannot change what the unit delivers, and is waived
-  because its proof did not finish (see dv/mutants/README.rst).
-- CI misses its ten-minute aim. On a clean clone of the final tree with an
-  empty HOME (`env -i HOME=$(mktemp -d) PATH=$PATH CI=true .ci/run`, 8
-  cores and no other job), `.ci/run` passed in 797 s. It printed 24 s for
-  `make -k -j8 -O lint`, 357 s for `make -k test SEED=11`, 2 s for
-  `make elab` and 409 s for `make mutants-ci` (24 rows killed, 5 counted
-  from recorded proofs, 1 waived), at load averages of 1 to 8. The same
-  steps took 1,133 s before the test flow was run under one parallel make.
-  No check was trimmed. That run predates the formal proofs, which `.ci/run` now
-  runs last. Their proofs took 730 s in all in the last `make formal` run,
-  two at a time. `.ci/run` with them was not run.
+- The counters are 64 bits, read-only and cleared only by reset, so their
+  wrap needs 2^64 cycles and is not tested. `counter_wrap` checks the
+  carries of CNT_CYCLES out of its low 16 bits and the saturation of the
+  idle timer.
+- `make coverage` excludes four cover points and one branch side, each
+  with its reason in dv/coverage/exclusions.tsv. `CoverCommitCancelled`
+  may be reachable but no test reached it, and `first_fetch_beats_snoop`
+  is excluded as unreachable on a reading of the RTL, not a proof.
+  `CoverEndInside` marks a check of the build (a taken block that ends
+  inside an instruction is dropped at the plan) that the partial
+  micro-op's abort at capture always comes before, so the check guards a
+  case no test can reach.
+- Two of the formal proofs are bounded: inclusion to depth 19, in which
+  the first entry on the tracked instruction cache way can be valid from
+  step 15, and the fused pair to depth 10. Eventual delivery of the earlier
+  breakpoint instruction is proved only when the paths and the queue answer
+  at once. With waits allowed the proof did not finish, and delivery then
+  rests on two proved properties (no deadlock between the paths, and the
+  queue's bound). Inclusion is proved for a block's own line only, and the
+  straddler's previous-line pointer rests on `inclusion_a` in simulation.
+  The instruction cache is in no proof.
+- The build model of `make model` leaves out multi-line entries, the taken
+  flag and carry-out, the two stages of the allocation plan and the line
+  buffer's replacement order (doc/protocol_models.rst). Two of its
+  counterexamples (a build allocated beside a longer entry of its key, and a
+  buffer fill landing after a build write) have no unit test of their own
+  yet.
+- The check at stage P does not hide an allocation's victims in the cycle
+  of the tag write, so a block checked in that cycle can be judged served
+  by the entry being replaced and go unbuilt. This was found by reading the
+  RTL, never seen in a run, and costs a build, never a wrong micro-op.
+- Only units are laid out, never the full front end, so the paths between
+  units are timed only by `make synth`. The micro-op queue is laid out at 24
+  entries, not 48, the aligner and the micro-op cache data banks are past
+  the 40,000-cell guide, and the micro-op cache outside its data banks is
+  not laid out (doc/layout.rst). The instruction cache and the micro-op
+  cache data banks get clock trees of 12 and 18 levels, and the
+  instruction cache needs about 17,000 hold buffers on its input paths. The
+  cause has not been found.
+- The equivalence proofs of `make pnr` start registers in any state, so they
+  do not check reset values, and the FTQ's proof treats as a don't-care the
+  one constant x of its reference. The fakeram macros have one timing view,
+  which `make pnr` reads at both corners.
+- The gate-level kernel run holds the simulation-only monitor ports low, so
+  the tests that time the wake or count pairs do not run on the netlist.
 - The clock gate enables of the FTQ's resync flop and of the power part's
   legacy enable come from flops on the same edge, which `make elab` reports
-  as two warnings.
-- The harness cannot see which blocks read a snooped line before the
-  invalidation, and lets off every block of a line that L2 is asked for
-  again after the snoop (see doc/test_plan.rst).
+  as two warnings. doc/microarchitecture.rst ("Gating, wake and watchdog")
+  explains why the gate's latch makes both safe. The simulator's event order
+  there was not inspected.
 - A miss that L2 takes while a snoop of the same line is still open is
   poisoned by that snoop and fetched again. The specification allows it, and
   it costs one refetch. Random runs with a snoop every 50 cycles and L2
   latencies of 150 or 400 cycles livelock the stimulus this way (every
   refetch is snooped again), so the `mix-*` runs leave those settings out.
-- `make sim4` (the four-state simulator) ran with seed 11 on the tree before
-  the last build buffer changes (the tags' two-stage plan included, the
-  oldest-block start rule and the registered U1 legacy block not). The
-  model check, the micro-op cache testbench (44 of 44 at every size) and
-  133 top-level runs passed, and the one run then on `KNOWN_FAILING_RUNS`
-  failed as listed. The aligner testbench did not build there because it
-  included a header of the two-state simulator only. With that include
-  removed it passed 40 of 40 in the four-state simulator. It was not rerun
-  on the final tree.
 - The pair rule lets a block whose next block was not yet translated, taken
   by U1 from FTQ slot 1, leave the legacy issue queue alone, and a
   fall-through pair forms only when the older block finds two free credits.
   In a decode-bound loop that crosses a line (`pair_straddle`'s plain loop)
   the pair then forms 0 to 3 times per run. The loop's rate does not depend
   on it, and the test reaches the pair through a redirect.
-- Two of the formal proofs are bounded. Inclusion holds to depth 19, and
-  the first entry on the tracked instruction cache way can be valid at step
-  15, so the proof covers only four cycles of entries (its cover task
-  reaches an eviction under such an entry at step 15). The fused pair holds
-  to depth 10. Deeper runs took too long for the proof budget.
-- Eventual delivery of the earlier breakpoint specimen is proved only in
-  an environment that answers at once (queue room, I1 and each path's
-  groups in every cycle). With waits of one cycle allowed, PDR did not
-  finish, and for slower paths delivery rests on two proved properties (no
-  deadlock between the paths, and the queue's bound) (doc/test_plan.rst,
-  "Formal proofs").
-- Inclusion is proved for a block's own line only. The straddler's
-  previous-line pointer is left free in that proof and is checked by
-  `inclusion_a` in simulation. The concurrent forms of the proofs run in
-  every `test-top` run, but how often each one fires was not measured.
-- Only units are laid out, never the full front end, so the paths between
-  units are timed only by `make synth`. The micro-op queue is laid out at
-  24 entries, not 48, the aligner and the micro-op cache data banks are
-  past the 40,000-cell guide, and the micro-op cache outside its data banks
-  is not laid out (doc/layout.rst, "Units").
-- The instruction cache and the micro-op cache data banks get clock trees
-  of 12 and 18 levels, and the instruction cache needs about 17,000 hold
-  buffers on its input paths (doc/layout.rst, "Units"). The cause has not
-  been found.
-- The equivalence proofs of `make pnr` compare registers freely from a
-  power-up state that suits the RTL (mode replace), so they do not check
-  reset values, and the FTQ's proof treats as a don't-care the one
-  constant x of its reference, the value of a one-bit select when neither
-  of its two conditions holds.
-- The fakeram macros have one timing view, which `make pnr` reads at both
-  corners.
-- Counter wrap-around is not tested.
+- `test-decode_sweep` takes about 13 seconds alone, but it once exceeded the
+  120-second run timeout while seven parameter builds and other jobs loaded
+  the machine.
