@@ -163,10 +163,10 @@ measurement").
 | sort | 92.8% met | 94.8% met | 83.1% | 50.2% | 5.98 met |
 | strings | 68.9% missed | 82.1% met | 65.1% | 39.8% | 5.84 met |
 
-Under the target runs the share reaches 85% on 9 of the ten kernels and the
-data reads fall by 80% or more on 8, but both hold together on 7 kernels
-(collatz, compressed, crc32, matmul, memcpy, saxpy, sort), one short of the eight the requirements ask for (see
-the known issues). Every kernel's `upc-` run passes 5.5 micro-ops per cycle.
+Under the target runs the share reaches 85% on nine of the ten kernels and
+the data reads fall by 80% or more on eight, but both hold together on
+seven kernels (collatz, compressed, crc32, matmul, memcpy, saxpy and sort),
+one short of the eight the requirements ask for (see the known issues). Every kernel's `upc-` run passes 5.5 micro-ops per cycle.
 The directed tests `uoc_ten_uops` (a window of ten micro-ops in two lines)
 and `buffer_one_bank` (a loop whose lines all sit in one bank, read
 through the line buffer) stream at 6.00.
@@ -240,9 +240,9 @@ M35) are proved equal to the design from reset, and two (M09, M27) are
 waived with their reasons (dv/mutants/README.rst).
 
 The final `.ci/run` on a clean clone with an empty HOME (`env -i
-HOME=$(mktemp -d) PATH=$PATH CI=true .ci/run`, 8 cores shared with the
-four-state run and the layout) passed every step in 1,095 s, under the
-half-hour aim:
+HOME=$(mktemp -d) PATH=$PATH FLOW_HOME=$FLOW_HOME PDK_ROOT=$PDK_ROOT
+TMPDIR=/tmp CI=true .ci/run`, 8 cores shared with the four-state run and
+the layout) passed every step in 1,095 s, under the half-hour aim:
 
 | step | time |
 |---|---|
@@ -315,6 +315,8 @@ reach the decoder in the orders checked (within depth 10, in 13 s).
 (doc/protocol_models.rst). The build model now keys entries without their
 end and covers replacement and the line buffer. `make model-faults` finds
 all 24 planted faults of the two models.
+
+The times are those of `make model` with two threads on a shared machine.
 
 | model | states | rules fired | time |
 |---|---|---|---|
