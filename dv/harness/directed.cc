@@ -97,7 +97,53 @@ std::set<uint64_t> trace_lines(Bench& bench) {
   return lines;
 }
 
+std::vector<std::string> program_test_names(const std::vector<ProgramTest>& tests) {
+  std::vector<std::string> names;
+  for (const ProgramTest& test : tests) names.push_back(test.name);
+  return names;
+}
+
+bool run_program_test(const std::vector<ProgramTest>& tests, const Options& options, int argc, char** argv,
+                      int& status) {
+  const ProgramTest* test = nullptr;
+  for (const ProgramTest& each : tests)
+    if (options.test == each.name) test = &each;
+  if (!test) return false;
+  if (options.elf.empty()) {
+    std::printf("FAIL %s: the test needs its program (--elf)\n", options.test.c_str());
+    status = 1;
+    return true;
+  }
+  Bench bench(options, argc, argv);
+  bench.load_elf_only(options.elf);
+  test->body(bench);
+  if (!bench.done()) bench.fail("test ended before its trace");
+  bench.summary();
+  status = 0;
+  return true;
+}
+
 namespace {
+
+// A head loop whose back branch is taken head_iterations - 1 times in a row,
+// and a conflict loop whose back branch is taken conflict_passes - 1 times
+BranchChoice head_and_conflict_loops(uint64_t head_branch, int head_iterations, uint64_t conflict_branch,
+                                     int conflict_passes) {
+  auto counts = std::make_shared<std::pair<int, int>>(0, 0);
+  return [=](uint64_t pc, uint64_t) {
+    if (pc == head_branch) {
+      if (++counts->first < head_iterations) return true;
+      counts->first = 0;
+      return false;
+    }
+    if (pc == conflict_branch) {
+      if (++counts->second < conflict_passes) return true;
+      counts->second = 0;
+      return false;
+    }
+    return false;
+  };
+}
 
 // Micro-ops the program's labels promise: expect_fuse_KIND_*, expect_nofuse_*,
 // expect_count_N_* and expect_nop_N_*.
@@ -1945,21 +1991,7 @@ void uoc_evict_parity(Bench& bench) {
   uint64_t conflict_four = symbol(bench, symbols, "conflict_four");
   uint64_t conflict_branch = conflict_four + 28;
   uint64_t line = head >> 6;
-  auto counts = std::make_shared<std::pair<int, int>>(0, 0);
-  BranchChoice choose = [counts, head_branch, conflict_branch, kHeadIterations, kConflictPasses](uint64_t pc,
-                                                                                             uint64_t) {
-    if (pc == head_branch) {
-      if (++counts->first < kHeadIterations) return true;
-      counts->first = 0;
-      return false;
-    }
-    if (pc == conflict_branch) {
-      if (++counts->second < kConflictPasses) return true;
-      counts->second = 0;
-      return false;
-    }
-    return false;
-  };
+  BranchChoice choose = head_and_conflict_loops(head_branch, kHeadIterations, conflict_branch, kConflictPasses);
   size_t length = size_t(kRounds * 3) * (kHeadIterations * 8 + 200);
   bench.use_trace(loop_from(bench, symbols, "evict_head", length, choose));
   bench.options.mispredict = 0.01;
@@ -2168,21 +2200,7 @@ void uoc_evict_fused(Bench& bench) {
   uint64_t conflict_branch = conflict_four + 28;
   uint64_t line = head >> 6;
   int set = int(line & 255);
-  auto counts = std::make_shared<std::pair<int, int>>(0, 0);
-  BranchChoice choose = [counts, head_branch, conflict_branch, kHeadIterations, kConflictPasses](uint64_t pc,
-                                                                                             uint64_t) {
-    if (pc == head_branch) {
-      if (++counts->first < kHeadIterations) return true;
-      counts->first = 0;
-      return false;
-    }
-    if (pc == conflict_branch) {
-      if (++counts->second < kConflictPasses) return true;
-      counts->second = 0;
-      return false;
-    }
-    return false;
-  };
+  BranchChoice choose = head_and_conflict_loops(head_branch, kHeadIterations, conflict_branch, kConflictPasses);
   size_t length = size_t(kRounds * 5) * (kHeadIterations * 7 + 200);
   bench.use_trace(loop_from(bench, symbols, "fused_head", length, choose));
   bench.options.mispredict = 0.01;

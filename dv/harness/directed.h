@@ -15,8 +15,17 @@ int run_directed(const Options& options, int argc, char** argv);
 unsigned mutate_line(Bench& bench, uint64_t line, const Context& context = Context());
 std::set<uint64_t> trace_lines(Bench& bench);
 
-// Two-block fetch tests (pairs.cc). run_pair_test returns false for a name
-// it does not hold.
+// A test that runs on its own program (--elf). run_program_test returns
+// false for a name that the list does not hold.
+struct ProgramTest {
+  const char* name;
+  void (*body)(Bench&);
+};
+std::vector<std::string> program_test_names(const std::vector<ProgramTest>& tests);
+bool run_program_test(const std::vector<ProgramTest>& tests, const Options& options, int argc, char** argv,
+                      int& status);
+
+// Two-block fetch tests (pairs.cc)
 std::vector<std::string> pair_tests();
 bool run_pair_test(const Options& options, int argc, char** argv, int& status);
 

@@ -1172,12 +1172,7 @@ void uoc_stale_carry(Bench& bench) {
                "legacy path behind a snoop that dropped the hit's line");
 }
 
-struct PairTest {
-  const char* name;
-  void (*body)(Bench&);
-};
-
-const PairTest kPairTests[] = {
+const std::vector<ProgramTest> kPairTests = {
     {"pair_window", pair_window},
     {"pair_line_halves", pair_line_halves},
     {"pair_line_cross", pair_line_cross},
@@ -1198,29 +1193,10 @@ const PairTest kPairTests[] = {
 
 }  // namespace
 
-std::vector<std::string> pair_tests() {
-  std::vector<std::string> names;
-  for (const PairTest& test : kPairTests) names.push_back(test.name);
-  return names;
-}
+std::vector<std::string> pair_tests() { return program_test_names(kPairTests); }
 
 bool run_pair_test(const Options& options, int argc, char** argv, int& status) {
-  const PairTest* test = nullptr;
-  for (const PairTest& each : kPairTests)
-    if (options.test == each.name) test = &each;
-  if (!test) return false;
-  if (options.elf.empty()) {
-    std::printf("FAIL %s: the test needs its program (--elf)\n", options.test.c_str());
-    status = 1;
-    return true;
-  }
-  Bench bench(options, argc, argv);
-  bench.load_elf_only(options.elf);
-  test->body(bench);
-  if (!bench.done()) bench.fail("test ended before its trace");
-  bench.summary();
-  status = 0;
-  return true;
+  return run_program_test(kPairTests, options, argc, argv, status);
 }
 
 }  // namespace harness

@@ -617,12 +617,7 @@ void buffer_rewrite(Bench& bench) {
                " rounds");
 }
 
-struct PrefixTest {
-  const char* name;
-  void (*body)(Bench&);
-};
-
-const PrefixTest kPrefixTests[] = {
+const std::vector<ProgramTest> kPrefixTests = {
     {"prefix_loop_exit", prefix_loop_exit},   {"prefix_fence_stale", prefix_fence_stale},
     {"prefix_pair_first", prefix_pair_first}, {"prefix_nop_end", prefix_nop_end},
     {"prefix_one_line", prefix_one_line},     {"replace_in_flight", replace_in_flight},
@@ -633,29 +628,10 @@ const PrefixTest kPrefixTests[] = {
 
 }  // namespace
 
-std::vector<std::string> prefix_tests() {
-  std::vector<std::string> names;
-  for (const PrefixTest& test : kPrefixTests) names.push_back(test.name);
-  return names;
-}
+std::vector<std::string> prefix_tests() { return program_test_names(kPrefixTests); }
 
 bool run_prefix_test(const Options& options, int argc, char** argv, int& status) {
-  const PrefixTest* test = nullptr;
-  for (const PrefixTest& each : kPrefixTests)
-    if (options.test == each.name) test = &each;
-  if (!test) return false;
-  if (options.elf.empty()) {
-    std::printf("FAIL %s: the test needs its program (--elf)\n", options.test.c_str());
-    status = 1;
-    return true;
-  }
-  Bench bench(options, argc, argv);
-  bench.load_elf_only(options.elf);
-  test->body(bench);
-  if (!bench.done()) bench.fail("test ended before its trace");
-  bench.summary();
-  status = 0;
-  return true;
+  return run_program_test(kPrefixTests, options, argc, argv, status);
 }
 
 }  // namespace harness
