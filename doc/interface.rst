@@ -15,12 +15,14 @@ Clock and reset
 ---------------
 
 There is one clock, ``clk_i`` (425 MHz), and one active-low asynchronous
-reset, ``rst_ni``. Every transfer is sampled at the rising edge of ``clk_i``.
+reset, ``rst_ni``. ``rst_ni`` is asserted asynchronously and must be released
+synchronously to ``clk_i``, with recovery and removal met at the block's pin.
+Every transfer is sampled at the rising edge of ``clk_i``.
 
 Reset empties every queue and pipeline, clears every valid bit of both caches
-(the bits sit in flops, so no array walk is needed), drops the fetch context
-to ASID 0 with translation off, and loads the register defaults. Counters
-restart at zero.
+and the reuse filter (the bits sit in flops, so no array walk is needed),
+drops the fetch context to ASID 0 with translation off, and loads the
+register defaults. Counters restart at zero.
 
 - Every ready output of the block is low while ``rst_ni`` is low, so no port
   accepts a transfer while the logic behind it is in reset.
@@ -78,7 +80,8 @@ A slot transfers when its valid bit and ``pred_ready_o`` are both high. Slot 0
 is the older block. ``pred_ready_o`` is high when the FTQ has two free
 entries. Blocks transferred in a cycle in which ``redirect_valid_i`` or
 ``resync_valid_o`` is high are dropped. The predictor restarts from the
-redirect PC or ``resync_pc_o`` in the next cycle.
+redirect PC or ``resync_pc_o`` in the next cycle. When both are high in one
+cycle, it restarts from the redirect PC.
 
 The predictor must obey these rules, and the FTQ checks them with
 assertions:
@@ -490,11 +493,12 @@ Exceptions and markers
    * - 1
      - page fault
      - once per block whose translation faults, at the block's first
-       instruction; nothing more until a redirect
+       instruction; nothing more until a redirect or resync
    * - 2
      - access fault
      - once per block whose translation gives an access fault, or whose
-       demand fill returns an error; nothing more until a redirect
+       demand fill returns an error; nothing more until a redirect or
+       resync
    * - 3
      - illegal instruction
      - in place of an illegal instruction; ``imm`` holds its raw bits
@@ -527,13 +531,14 @@ Breakpoints
 Four comparators (BKPT0 to BKPT3) each hold an enable and a halfword address.
 A breakpoint micro-op replaces the instruction whose PC equals an armed
 address. An armed address on the second halfword of a 32-bit instruction
-matches nothing. A fetch fault of a block takes priority over a breakpoint
-on its first instruction, and a breakpoint takes priority over the partial
-and illegal-instruction markers. A straddler is matched on its own PC (base - 2). An armed address
-inside a fused pair's second instruction stops the pair from fusing, so the
-first instruction is delivered alone and the second becomes a breakpoint
-micro-op. A block with an armed address in ``[start - 2, end]`` is
-legacy-only and is never delivered from the micro-op cache.
+matches nothing. A fetch fault of a block takes priority over a breakpoint on
+its first instruction, and a breakpoint takes priority over the partial and
+illegal-instruction markers. A straddler is matched on its own PC (base - 2).
+An armed address equal to the PC of a fused pair's second instruction stops
+the pair from fusing, so the first instruction is delivered alone and the
+second becomes a breakpoint micro-op. A block with an armed address in
+``[start - 2, end]`` is legacy-only and is never delivered from the micro-op
+cache.
 
 A write to a breakpoint register resyncs the front end and aborts a build in
 progress. Its response comes after the resync, and every micro-op delivered
@@ -668,8 +673,8 @@ the micro-op queue, and raises ``resync_valid_o`` for one cycle with
 - otherwise the start PC of the next block, which is the predicted target of
   a taken block or the next window of a block that is not taken;
 - with nothing taken since the last redirect or resync, the start PC of the
-  oldest block, or the PC of that redirect or resync (0 when no block has
-  been taken since reset).
+  oldest block, or, with no block retained, the PC of that redirect or
+  resync (0 when there has been neither since reset).
 
 Resyncs come from a snoop that hits a block the FTQ retains, from fence.i,
 from a breakpoint register write and from the watchdog. The predictor treats
@@ -800,7 +805,8 @@ and has no effect. Reserved fields read as 0 and ignore writes. The C header
    * - 0x010
      - FILTER
      - RW
-     - [15:0] INTERVAL, legacy blocks between filter clears (4096)
+     - [15:0] INTERVAL, legacy blocks between filter clears (4096, 0 never
+       clears)
    * - 0x018
      - WDOG
      - RW
@@ -904,7 +910,8 @@ even if the array keeps failing. ERRINFO and CNT_PARITY_ERRORS record the
 error. No micro-op is ever built from bytes that failed parity.
 
 A fill beat with an error gives the waiting block an access-fault micro-op
-and installs nothing. Nothing after that block is delivered until a redirect.
+and installs nothing. Nothing after that block is delivered until a redirect
+or resync.
 
 Micro-op cache and path controller
 ----------------------------------
@@ -940,7 +947,8 @@ below, not the path of each block.
   the stream.
 - An entry holds 1 to 3 lines of up to six micro-ops, and a block with no
   micro-op is cached as a one-line entry with none. A served block reads
-  only the lines that hold its micro-ops (``CNT_UOC_LINES``). The bank of
+  only the lines that hold its micro-ops (a block with no micro-op reads its
+  entry's one line), and ``CNT_UOC_LINES`` counts them. The bank of
   every line is chosen at allocation from the way it is written to, and the
   first line of an entry prefers the bank given by its set's parity.
 - The four lines most recently read from the data banks are kept in a line
@@ -986,8 +994,7 @@ below, not the path of each block.
 - A redirect or resync aborts a build only when its block is incomplete. A
   complete build survives and stays subject to every invalidation.
 - An sfence.vma marks blocks from I2 to the commit by ASID. Until the next
-  redirect the build buffer drops its waiting build and every build it
-  completes, rather than holding them.
+  redirect no build starts, and a build in progress aborts.
 - A block is never delivered from the micro-op cache when ``UOC_EN`` is
   clear, when ``FORCE_LEGACY`` is set or the watchdog forces legacy mode,
   when the block is legacy-only, or when its translation faults. With
@@ -1001,9 +1008,11 @@ below, not the path of each block.
   aligner found no entry that serves it, so a block is built on its second
   legacy fetch at the earliest. The filter has 512 one-bit entries indexed by
   a hash of ASID, window and start halfword, and every block sent to the
-  legacy path sets its bit. The filter is cleared after every ``INTERVAL``
-  blocks sent to the legacy path. With ``FILTER_EN`` clear every legacy
-  block that no entry serves is a build candidate.
+  legacy path sets its bit. The filter is cleared in the cycle in which the
+  blocks sent to the legacy path since the last clear reach ``INTERVAL``.
+  The blocks of that cycle are judged on the old bits and set theirs after
+  the clear. ``INTERVAL`` 0 never clears it. With ``FILTER_EN`` clear every
+  legacy block that no entry serves is a build candidate.
 - A block with an exception micro-op, a breakpoint, or more micro-ops than
   fit in three lines is never built.
 
@@ -1028,16 +1037,17 @@ Gating and wake
 
 The path controller counts cycles in which it sends a block to the micro-op
 cache in stream mode. The count saturates at 255, and a block sent to the
-legacy path or a flush restarts it. With ``GATE_EN`` set, once the count has
-reached ``SLEEP_AFTER``, with no miss open (a poisoned one included), no fill
-write and nothing in the legacy path, the instruction cache data RAMs, the
-aligner and the decoder are gated. ``SLEEP_AFTER`` 0 gates whenever the legacy
-path is empty. The tags stay on for snoops and fills, and every fill write
-enables the data RAMs in its own cycle. A block sent to the legacy path wakes
-them: the enables rise in the next cycle, and the instruction cache read of
-that block starts no later than ``1 + WAKE_CYCLES`` cycles after the cycle in
-which it was sent, and so at most 4 cycles after it. ``STATUS`` [1] and
-``CNT_GATED_CYCLES`` show the gated cycles. Gating changes no micro-op.
+legacy path or a flush restarts it. A flush does not wake a gated path. With
+``GATE_EN`` set, once the count has reached ``SLEEP_AFTER``, with no miss
+open (a poisoned one included), no fill write and nothing in the legacy path,
+the instruction cache data RAMs, the aligner and the decoder are gated.
+``SLEEP_AFTER`` 0 gates whenever the legacy path is empty. The tags stay on
+for snoops and fills, and every fill write enables the data RAMs in its own
+cycle. A block sent to the legacy path wakes them: the enables rise in the
+next cycle, and the instruction cache read of that block starts no later than
+``1 + WAKE_CYCLES`` cycles after the cycle in which it was sent, and so at
+most 4 cycles after it. ``STATUS`` [1] and ``CNT_GATED_CYCLES`` show the
+gated cycles. Gating changes no micro-op.
 
 The micro-op cache data banks have a clock gate of their own. With
 ``GATE_EN`` set they are clocked in stream mode, in the cycle after U1 sends
@@ -1053,17 +1063,21 @@ costs no cycle. With ``GATE_EN`` clear the banks are always clocked.
 Watchdog
 ~~~~~~~~
 
-The watchdog counts cycles in which ``uop_ready_i`` is high, the FTQ holds a
-block not yet delivered and rename takes nothing. A cycle in which rename
-takes a micro-op clears the count. In the cycle after the count reaches
-``LIMIT`` the watchdog counts a trip in ``CNT_WDOG_TRIPS`` and requests a
-resync, and the next ``FORCE`` blocks after that resync go to the legacy path
-(``STATUS`` [2] meanwhile). It then returns to normal. The watchdog trips in
-legacy mode too, so a hang of the legacy path is reported and not masked.
-``LIMIT`` 0 turns the watchdog off, and ``FORCE`` 0 resyncs without forcing
-legacy mode. A redirect in the trip cycle or in the cycle after it cancels
-the resync (see `Redirect`_) but not the forcing, and the ``FORCE`` blocks
-are then counted from the redirect. The trip is counted either way.
+The watchdog counts cycles in which ``uop_ready_i`` is high, the FTQ retains
+a block younger than the block of the last micro-op taken (any block, when
+nothing has been taken since the last redirect or resync) and rename takes
+nothing. A cycle in which rename takes a micro-op clears the count, and so
+does a trip. A redirect or another resync does not clear it, a write to WDOG
+does not restart it, and while ``LIMIT`` is 0 it stays at 0. In the cycle
+after the count reaches ``LIMIT`` the watchdog counts a trip in
+``CNT_WDOG_TRIPS`` and requests a resync, and the next ``FORCE`` blocks after
+that resync go to the legacy path (``STATUS`` [2] meanwhile). It then returns
+to normal. The watchdog trips in legacy mode too, so a hang of the legacy
+path is reported and not masked. ``LIMIT`` 0 turns the watchdog off, and
+``FORCE`` 0 resyncs without forcing legacy mode. A redirect in the trip cycle
+or in the cycle after it cancels the resync (see `Redirect`_) but not the
+forcing, and the ``FORCE`` blocks are then counted from the redirect. The
+trip is counted either way.
 
 Verification hooks
 ------------------

@@ -763,7 +763,7 @@ flush clears, such as the aligner's carry, is never left stale. The first I1
 after a wake wins over a snoop's tag read. The path is idle for gating when
 the count of blocks sent to the legacy path, less the decoder's done reports
 that the queue accepted, is zero. A block dropped behind a fault keeps the
-count above zero until the redirect that must follow it.
+count above zero until the next redirect or resync.
 
 Two gate enables are formed from flops of the same clock edge as the flops
 they gate: the legacy enable (``legacy_en_q`` in ``tk_path_power``) and the

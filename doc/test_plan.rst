@@ -335,7 +335,8 @@ Directed tests
    * - ``bkpt_write``
      - a breakpoint armed while blocks wait in the FTQ and queue
    * - ``itlb_fault``
-     - page and access faults; nothing after a fault until a redirect
+     - page and access faults; nothing after a fault until a redirect or
+       resync
    * - ``straddle_fault``
      - a fault on a straddler's second page (``exc_high``) and on its first
        page (block ``[15..15]``)
