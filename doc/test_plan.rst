@@ -209,6 +209,8 @@ Runs
        to 40, kept as a regression run after the fault was mended
        (``test-uoc_straddle_snoop-seed8``), and ``uoc_evict_fused`` at seeds
        1, 2 and 3 besides ``SEED``, because its timing comes from the seed
+   * - ``test-NAME-uc8x4``
+     - a ``power_uoc_bank_off`` test on the ``param-uc8x4`` harness
 
 Target measurement
 ------------------
@@ -309,6 +311,9 @@ takes a few seconds. The builds run in ``test-top`` but stay out of
      - ``FTQ_ENTRIES`` 8 and 16
    * - ``param-uq24``
      - ``UQ_ENTRIES`` 24
+
+The three ``power_uoc_bank_off`` tests also run on the ``param-uc8x4``
+harness, as ``test-NAME-uc8x4``, and stay out of ``harness-runs`` with it.
 
 Directed tests
 --------------
@@ -923,6 +928,27 @@ a gated path.
      - the loop kernel, or a kernel given with ``--commits``; prints the
        share of legacy-mode and stream-mode cycles in which the banks are
        clocked
+   * - ``power_uoc_bank_off``
+     - the loop of ``bankoff.S`` at 0x130000, one window ``[0..15]`` taken to
+       itself, streamed from the cache for 200 blocks in a row. The
+       predictor stops, the front end drains, STATUS must read stream mode,
+       and CTRL is written with GATE_EN alone. With no further block the
+       banks must be gated and STATUS [0] clear within the bound below, and
+       stay so through 2,000 idle cycles (STATUS read every 50) and the
+       legacy blocks after them
+   * - ``power_uoc_bank_off_reads``
+     - the same loop with rename held for 12 to 52 cycles, so that hits wait
+       to be read, then the predictor stopped, UOC_EN cleared and rename let
+       go 0 to 20 cycles after the response. In each of six rounds micro-ops
+       from the cache must be taken after the response. The banks and
+       STATUS are judged through a 400-cycle idle stretch, and no block
+       taken after the response may come from the cache
+   * - ``power_uoc_bank_off_on``
+     - UOC_EN cleared and set again 1 to 12 cycles after the response, with
+       the predictor stopped, in 24 rounds that alternate a clear with blocks
+       in flight and one after the front end has drained. The first block
+       taken after the second response must hit, and the banks are judged
+       wherever the bound falls before that response
 
 The stream is a function of the blocks taken, so ``power_gating_stream``
 compares two runs only when they take the same blocks. Planted
@@ -937,6 +963,28 @@ The three ``power_uoc_bank`` tests watch the data banks' clock enable
 (``mon_uoc_data_en_o``) and U1's sends. A block sent to the micro-op cache
 must find the banks clocked in the next cycle, and stream mode must keep
 them clocked.
+
+The three ``power_uoc_bank_off`` tests use the same monitor and run
+``bankoff.S``. With UOC_EN clear the banks must stay gated once the reads of
+the last hits are done, and the specification gives no delay for this. A
+hit's lines are read before rename can take its micro-ops, so we count from
+the later of the cycle in which rename takes the last micro-op from the
+cache and the response of the CTRL write, from which the write is in force.
+From 4 cycles after that point the banks must be gated in each cycle, and
+STATUS reads taken must show [0] clear, until UOC_EN is set again. The path
+controller needs one cycle to leave stream mode and the enable one more to
+follow it, as it follows a send. We allow the 4 cycles that the
+specification gives a wake of the legacy path, which leaves two cycles for a
+setting that is registered on its way.
+
+On the current RTL ``power_uoc_bank_off`` and ``power_uoc_bank_off_on`` fail
+at both sizes and are listed in ``KNOWN_FAILING_RUNS``. After UOC_EN is
+cleared the banks stay clocked until the next block goes to the legacy path.
+In ``power_uoc_bank_off`` they were clocked in 1,999 of the 2,147 cycles
+judged, up to the first legacy block after the idle stretch, and STATUS read
+3 in all 40 reads. ``power_uoc_bank_off_on`` found them clocked in all 55
+cycles it judged. ``power_uoc_bank_off_reads`` passes, because the blocks
+that the FTQ still holds go to the legacy path after the write.
 
 Every run also checks the watchdog from the ports. A trip needs LIMIT
 cycles in which rename is ready and takes nothing, so the harness counts

@@ -366,6 +366,124 @@ struct SwitchCount {
   }
 };
 
+// UOC_EN CLEARED
+// The specification gives no delay for the banks to gate once UOC_EN is
+// cleared, so the tests hold them to the test plan's bound.
+constexpr uint64_t kCtrlGateOnly = 0x2;
+constexpr uint64_t kGateBound = 4;
+
+Trace always_taken(Bench& bench, uint64_t start, size_t count) {
+  Trace trace;
+  walk(trace, bench.program, start, count, [](uint64_t, uint64_t) { return true; });
+  return trace;
+}
+
+// Correct-path blocks in a row whose micro-ops came from the micro-op cache
+struct CacheRun {
+  unsigned last_seq = ~0u;
+  uint64_t streak = 0;
+
+  void uop(unsigned path, const Block& block) {
+    if (block.seq == last_seq) return;
+    last_seq = block.seq;
+    streak = path ? streak + 1 : 0;
+  }
+};
+
+// Keeps the bank enable and the STATUS reads of one stretch with UOC_EN
+// clear. The reads of the last hits are done by the cycle in which rename
+// takes their last micro-op, so a stretch is judged from kGateBound cycles
+// after the later of that cycle and the write's response. A later take
+// moves that start, so the samples are kept until the stretch closes.
+class OffWindow {
+ public:
+  bool open = false;
+  uint64_t response = 0;
+  uint64_t last_take = 0;
+  uint64_t windows = 0;
+  uint64_t judged_windows = 0;
+  uint64_t judged = 0;   // cycles judged
+  uint64_t clocked = 0;  // of those, with the banks clocked
+  uint64_t reads = 0;    // STATUS reads judged
+  uint64_t stream_reads = 0;
+  std::string first;
+
+  void start(uint64_t cycle) {
+    open = true;
+    response = cycle;
+    last_take = 0;
+    enables_.clear();
+    statuses_.clear();
+  }
+
+  void sample(uint64_t cycle, bool enabled) {
+    if (open) enables_.push_back({cycle, enabled});
+  }
+
+  void take(uint64_t cycle) {
+    if (open) last_take = cycle;
+  }
+
+  void status(uint64_t cycle, uint64_t value) {
+    if (open) statuses_.push_back({cycle, value});
+  }
+
+  void close() {
+    if (!open) return;
+    open = false;
+    windows++;
+    uint64_t from = std::max(response, last_take) + kGateBound;
+    uint64_t seen = 0, high = 0, first_high = 0, last = 0;
+    for (const auto& [cycle, enabled] : enables_) {
+      if (cycle < from) continue;
+      seen++;
+      last = cycle;
+      if (enabled && !high++) first_high = cycle;
+    }
+    uint64_t read = 0, stream = 0, value_seen = 0;
+    for (const auto& [cycle, value] : statuses_) {
+      if (cycle < from) continue;
+      read++;
+      if (value & 1) {
+        stream++;
+        value_seen = value;
+      }
+    }
+    if (seen) judged_windows++;
+    judged += seen;
+    clocked += high;
+    reads += read;
+    stream_reads += stream;
+    if ((high || stream) && first.empty())
+      first = "UOC_EN cleared by the response at cycle " + std::to_string(response) +
+              (last_take ? ", last micro-op from the cache taken at cycle " + std::to_string(last_take)
+                         : std::string(", no micro-op from the cache taken after it")) +
+              ": the data banks were clocked in " + std::to_string(high) + " of the " + std::to_string(seen) +
+              " cycles from " + std::to_string(from) + " to " + std::to_string(last) +
+              (high ? " (first at cycle " + std::to_string(first_high) + ")" : std::string()) +
+              ", and STATUS [0] was set in " + std::to_string(stream) + " of " + std::to_string(read) +
+              " reads taken in that time" +
+              (stream ? " (" + hex(value_seen) + ")" : std::string());
+  }
+
+  void print(const char* name) const {
+    std::printf("BANKOFF %s: %" PRIu64 " stretches with UOC_EN clear, %" PRIu64 " judged from %" PRIu64
+                " cycles after the last hits' reads: banks clocked in %" PRIu64 " of %" PRIu64
+                " cycles, STATUS [0] set in %" PRIu64 " of %" PRIu64 " reads\n",
+                name, windows, judged_windows, kGateBound, clocked, judged, stream_reads, reads);
+  }
+
+  void check(Bench& bench) const {
+    if (clocked || stream_reads)
+      bench.fail(std::to_string(clocked) + " cycles with the data banks clocked and " + std::to_string(stream_reads) +
+                 " STATUS reads in stream mode after UOC_EN was cleared; first: " + first);
+  }
+
+ private:
+  std::vector<std::pair<uint64_t, bool>> enables_;
+  std::vector<std::pair<uint64_t, uint64_t>> statuses_;  // cycle the read was taken, value
+};
+
 }  // namespace
 
 // MISS BOUND
@@ -1360,6 +1478,355 @@ void power_uoc_bank_duty(Bench& bench) {
   if (bench.options.uoc && banks.hits == 0) bench.fail("no block was sent to the micro-op cache");
   if (!bench.options.uoc && banks.enabled_cycles[0] + banks.enabled_cycles[1] != 0)
     bench.fail("the data banks were clocked with the micro-op cache off");
+}
+
+// DATA BANKS AFTER UOC_EN IS CLEARED
+// The one-window loop at 0x130000 streams from the micro-op cache for 200
+// blocks in a row. Then the predictor stops, the front end drains and CTRL
+// is written with GATE_EN alone. With no further block the banks must gate
+// and STATUS [0] must clear, and both must stay so through a long idle
+// stretch and the legacy blocks that follow it.
+void power_uoc_bank_off(Bench& bench) {
+  need_uoc(bench);
+  const uint64_t kStreak = 200;
+  const uint64_t kIdle = 2000;
+  const uint64_t kReadEvery = 50;
+  Symbols symbols = symbols_of(bench);
+  bench.use_trace(always_taken(bench, symbol_of(bench, symbols, "bank_loop"), 8 * 4000));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0;
+
+  enum class Phase { kWarm, kDrain, kWrite, kIdle, kLegacy };
+  struct State {
+    Phase phase = Phase::kWarm;
+    CacheRun run;
+    uint64_t expected = 0;  // micro-ops of the blocks taken
+    uint64_t response = 0;
+    uint64_t next_read = 0;
+    bool reading = false;
+    uint64_t status_before = 0;
+    uint64_t legacy_after = 0;
+    std::string error;
+  };
+  auto state = std::make_shared<State>();
+  BankMonitor banks(bench);
+  OffWindow window;
+
+  bench.on_taken = [state](const Block& block) { state->expected += block.uops; };
+  bench.on_sample = [&bench, &banks, &window] {
+    banks.sample();
+    window.sample(bench.now(), banks.enabled);
+    if (window.open) banks.stream = false;
+  };
+  bench.on_uop = [&bench, state, &window](const ModelUop& uop, const Block& block, bool correct) {
+    State& s = *state;
+    unsigned path = bench.last_path();
+    if (correct) s.run.uop(path, block);
+    if (path) window.take(bench.now());
+    if (path && window.open && block.taken_cycle > s.response && s.error.empty())
+      s.error = uop.str() + " came from the micro-op cache in a block taken after UOC_EN was cleared";
+    if (!path && s.phase == Phase::kLegacy) s.legacy_after++;
+  };
+  bench.on_cycle = [&bench, state, &window, kStreak, kIdle, kReadEvery] {
+    State& s = *state;
+    switch (s.phase) {
+      case Phase::kWarm:
+        if (s.run.streak < kStreak) break;
+        bench.predictor_hold = true;
+        s.phase = Phase::kDrain;
+        break;
+      case Phase::kDrain:
+        if (bench.taken_uops() != s.expected) break;
+        s.phase = Phase::kWrite;
+        bench.read_register(reg::kStatus, [state](uint64_t value, bool) { state->status_before = value; });
+        bench.write_register(reg::kCtrl, kCtrlGateOnly, [&bench, state, &window](uint64_t, bool error) {
+          if (error) bench.fail("write of CTRL gave an error");
+          state->response = bench.now();
+          state->next_read = bench.now() + kGateBound;
+          state->phase = Phase::kIdle;
+          window.start(bench.now());
+        });
+        break;
+      case Phase::kIdle:
+        if (bench.now() >= s.response + kIdle) {
+          s.phase = Phase::kLegacy;
+          bench.predictor_hold = false;
+          bench.end_trace(0, 400);
+          break;
+        }
+        if (s.reading || bench.now() < s.next_read) break;
+        s.reading = true;
+        bench.read_register(reg::kStatus, [&bench, state, &window, kReadEvery](uint64_t value, bool error) {
+          if (error) bench.fail("read of STATUS gave an error");
+          window.status(bench.now() - 1, value);
+          state->reading = false;
+          state->next_read = bench.now() + kReadEvery;
+        });
+        break;
+      default:
+        break;
+    }
+  };
+  bench.execute("power_uoc_bank_off");
+  window.close();
+  banks.print("power_uoc_bank_off");
+  window.print("power_uoc_bank_off");
+  const State& s = *state;
+  std::printf("power_uoc_bank_off: STATUS read %s before the write, %" PRIu64
+              " legacy micro-ops after the idle stretch\n",
+              hex(s.status_before).c_str(), s.legacy_after);
+  if (s.phase != Phase::kLegacy)
+    bench.fail("the loop never streamed " + std::to_string(kStreak) + " blocks from the cache");
+  if (!(s.status_before & 1)) bench.fail("STATUS read " + hex(s.status_before) + " after the hits, not in stream mode");
+  if (!s.error.empty()) bench.fail(s.error);
+  window.check(bench);
+  banks.check();
+  if (window.reads == 0) bench.fail("no STATUS read was judged");
+  if (s.legacy_after == 0) bench.fail("no legacy block came after the idle stretch");
+}
+
+// The same loop, with UOC_EN cleared while hits are still being read. Rename
+// is held until the queue is full and reads wait behind it, the predictor
+// stops and CTRL is written with GATE_EN alone, and rename is let go 0 to 20
+// cycles after the response. Blocks the FTQ still holds then go to the
+// legacy path. The banks must gate once rename has taken the last micro-op
+// from the cache, and stay so through an idle stretch, before UOC_EN is set
+// again and the loop streams for the next round.
+void power_uoc_bank_off_reads(Bench& bench) {
+  need_uoc(bench);
+  const unsigned kRounds = 6;
+  const uint64_t kStreak = 64;
+  const uint64_t kIdle = 400;
+  const uint64_t kReadEvery = 37;
+  const uint64_t kQueue = 48;
+  const uint64_t kStall[kRounds] = {12, 20, 28, 36, 44, 52};  // rename held before the write
+  const uint64_t kLetGo[kRounds] = {0, 3, 6, 10, 15, 20};     // and after its response
+  Symbols symbols = symbols_of(bench);
+  bench.use_trace(always_taken(bench, symbol_of(bench, symbols, "bank_loop"), 8 * 20000));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0.2;
+
+  enum class Phase { kWarm, kStall, kWrite, kHeld, kDrain, kIdle, kSet, kDone };
+  struct State {
+    Phase phase = Phase::kWarm;
+    unsigned round = 0;
+    CacheRun run;
+    uint64_t expected = 0;
+    uint64_t until = 0;
+    uint64_t response = 0;
+    uint64_t next_read = 0;
+    bool reading = false;
+    uint64_t after = 0;  // micro-ops from the cache taken after the response, this round
+    uint64_t rounds_with_reads = 0, rounds_beyond_queue = 0, most_after = 0;
+    std::string error;
+  };
+  auto state = std::make_shared<State>();
+  BankMonitor banks(bench);
+  OffWindow window;
+
+  bench.on_taken = [state](const Block& block) { state->expected += block.uops; };
+  bench.on_sample = [&bench, &banks, &window] {
+    banks.sample();
+    window.sample(bench.now(), banks.enabled);
+    if (window.open) banks.stream = false;
+  };
+  bench.on_uop = [&bench, state, &window](const ModelUop& uop, const Block& block, bool correct) {
+    State& s = *state;
+    unsigned path = bench.last_path();
+    if (correct) s.run.uop(path, block);
+    if (!path) return;
+    window.take(bench.now());
+    if (!window.open) return;
+    s.after++;
+    if (block.taken_cycle > s.response && s.error.empty())
+      s.error = uop.str() + " came from the micro-op cache in a block taken after UOC_EN was cleared";
+  };
+  bench.on_cycle = [&bench, state, &window, kRounds, kStreak, kIdle, kReadEvery, kQueue, &kStall, &kLetGo] {
+    State& s = *state;
+    switch (s.phase) {
+      case Phase::kWarm:
+        if (s.run.streak < kStreak) break;
+        bench.rename_hold = true;
+        s.until = bench.now() + kStall[s.round];
+        s.phase = Phase::kStall;
+        break;
+      case Phase::kStall:
+        if (bench.now() < s.until) break;
+        bench.predictor_hold = true;
+        s.phase = Phase::kWrite;
+        bench.write_register(reg::kCtrl, kCtrlGateOnly, [&bench, state, &window, &kLetGo](uint64_t, bool error) {
+          State& s = *state;
+          if (error) bench.fail("write of CTRL gave an error");
+          s.response = bench.now();
+          s.until = bench.now() + kLetGo[s.round];
+          s.after = 0;
+          s.phase = Phase::kHeld;
+          window.start(bench.now());
+        });
+        break;
+      case Phase::kHeld:
+        if (bench.now() < s.until) break;
+        bench.rename_hold = false;
+        s.phase = Phase::kDrain;
+        break;
+      case Phase::kDrain:
+        if (bench.taken_uops() != s.expected) break;
+        if (s.after) s.rounds_with_reads++;
+        if (s.after > kQueue) s.rounds_beyond_queue++;
+        s.most_after = std::max(s.most_after, s.after);
+        s.until = bench.now() + kIdle;
+        s.next_read = bench.now();
+        s.phase = Phase::kIdle;
+        break;
+      case Phase::kIdle:
+        if (bench.now() >= s.until && !s.reading) {
+          s.phase = Phase::kSet;
+          bench.write_register(reg::kCtrl, kCtrlDefault, [&bench, state, &window, kRounds](uint64_t, bool error) {
+            State& s = *state;
+            if (error) bench.fail("write of CTRL gave an error");
+            window.close();
+            s.run.streak = 0;
+            s.round++;
+            bench.predictor_hold = false;
+            s.phase = s.round < kRounds ? Phase::kWarm : Phase::kDone;
+            if (s.phase == Phase::kDone) bench.end_trace(0, 400);
+          });
+          break;
+        }
+        if (s.reading || bench.now() < s.next_read) break;
+        s.reading = true;
+        bench.read_register(reg::kStatus, [&bench, state, &window, kReadEvery](uint64_t value, bool error) {
+          if (error) bench.fail("read of STATUS gave an error");
+          window.status(bench.now() - 1, value);
+          state->reading = false;
+          state->next_read = bench.now() + kReadEvery;
+        });
+        break;
+      default:
+        break;
+    }
+  };
+  bench.execute("power_uoc_bank_off_reads");
+  banks.print("power_uoc_bank_off_reads");
+  window.print("power_uoc_bank_off_reads");
+  const State& s = *state;
+  std::printf("power_uoc_bank_off_reads: %u rounds, %" PRIu64 " with micro-ops from the cache taken after the write's "
+              "response, %" PRIu64 " with more than the queue holds, at most %" PRIu64 "\n",
+              s.round, s.rounds_with_reads, s.rounds_beyond_queue, s.most_after);
+  if (s.round < kRounds) bench.fail("only " + std::to_string(s.round) + " rounds ran");
+  if (!s.error.empty()) bench.fail(s.error);
+  window.check(bench);
+  banks.check();
+  if (s.rounds_with_reads < kRounds)
+    bench.fail("only " + std::to_string(s.rounds_with_reads) + " rounds cleared UOC_EN with hits still to deliver");
+  if (window.judged_windows < kRounds || window.reads == 0) bench.fail("a stretch with UOC_EN clear was not judged");
+}
+
+// UOC_EN cleared and set again 1 to 12 cycles after the response, with the
+// predictor stopped in between. Rounds alternate between a clear while
+// blocks are still in flight and a clear once the front end has drained.
+// Once the second write is answered the loop resumes, and its first block
+// must hit. The banks are judged wherever the bound falls before the second
+// response, which takes a drained round with a gap of 3 cycles or more.
+void power_uoc_bank_off_on(Bench& bench) {
+  need_uoc(bench);
+  const unsigned kRounds = 24;
+  const uint64_t kStreak = 64;
+  Symbols symbols = symbols_of(bench);
+  bench.use_trace(always_taken(bench, symbol_of(bench, symbols, "bank_loop"), 8 * 20000));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0.2;
+
+  enum class Phase { kWarm, kDrain, kClear, kCleared, kSet, kResume, kDone };
+  struct State {
+    Phase phase = Phase::kWarm;
+    unsigned round = 0;
+    CacheRun run;
+    uint64_t expected = 0;
+    uint64_t response = 0;
+    uint64_t set_at = 0;
+    uint64_t set_response = 0;
+    uint64_t hits_again = 0;
+    std::string error;
+  };
+  auto state = std::make_shared<State>();
+  BankMonitor banks(bench);
+  OffWindow window;
+
+  bench.on_taken = [state](const Block& block) { state->expected += block.uops; };
+  bench.on_sample = [&bench, &banks, &window] {
+    banks.sample();
+    window.sample(bench.now(), banks.enabled);
+    if (window.open) banks.stream = false;
+  };
+  bench.on_uop = [&bench, state, &window, kRounds](const ModelUop& uop, const Block& block, bool correct) {
+    State& s = *state;
+    unsigned path = bench.last_path();
+    if (correct) s.run.uop(path, block);
+    if (path) window.take(bench.now());
+    if (path && window.open && block.taken_cycle > s.response && s.error.empty())
+      s.error = uop.str() + " came from the micro-op cache in a block taken after UOC_EN was cleared";
+    if (s.phase != Phase::kResume || !correct || block.taken_cycle <= s.set_response) return;
+
+    // First block taken after UOC_EN is set again
+    if (path)
+      s.hits_again++;
+    else if (s.error.empty())
+      s.error = "the first block after UOC_EN was set again in round " + std::to_string(s.round) + " (" +
+                hex(block.start_pc) + ", seq " + std::to_string(block.seq) + ") came from the legacy path";
+    s.run.streak = 0;
+    s.round++;
+    s.phase = s.round < kRounds ? Phase::kWarm : Phase::kDone;
+    if (s.phase == Phase::kDone) bench.end_trace(0, 400);
+  };
+  bench.on_cycle = [&bench, state, &window, kStreak] {
+    State& s = *state;
+    switch (s.phase) {
+      case Phase::kWarm:
+        if (s.run.streak < kStreak) break;
+        bench.predictor_hold = true;
+        s.phase = s.round % 2 ? Phase::kDrain : Phase::kClear;
+        break;
+      case Phase::kDrain:
+        if (bench.taken_uops() == s.expected) s.phase = Phase::kClear;
+        break;
+      case Phase::kClear:
+        s.phase = Phase::kCleared;
+        s.set_at = ~uint64_t(0);
+        bench.write_register(reg::kCtrl, kCtrlGateOnly, [&bench, state, &window](uint64_t, bool error) {
+          State& s = *state;
+          if (error) bench.fail("write of CTRL gave an error");
+          s.response = bench.now();
+          s.set_at = bench.now() + 1 + s.round / 2;
+          window.start(bench.now());
+        });
+        break;
+      case Phase::kCleared:
+        if (bench.now() < s.set_at) break;
+        s.phase = Phase::kSet;
+        bench.write_register(reg::kCtrl, kCtrlDefault, [&bench, state, &window](uint64_t, bool error) {
+          State& s = *state;
+          if (error) bench.fail("write of CTRL gave an error");
+          window.close();
+          s.set_response = bench.now();
+          s.phase = Phase::kResume;
+          bench.predictor_hold = false;
+        });
+        break;
+      default:
+        break;
+    }
+  };
+  bench.execute("power_uoc_bank_off_on");
+  banks.print("power_uoc_bank_off_on");
+  window.print("power_uoc_bank_off_on");
+  const State& s = *state;
+  std::printf("power_uoc_bank_off_on: %u rounds, the loop hit again at once in %" PRIu64 "\n", s.round, s.hits_again);
+  if (s.round < kRounds) bench.fail("only " + std::to_string(s.round) + " rounds ran");
+  if (!s.error.empty()) bench.fail(s.error);
+  window.check(bench);
+  banks.check();
+  if (window.judged_windows == 0) bench.fail("no stretch with UOC_EN clear lasted past the bound");
 }
 
 }  // namespace harness

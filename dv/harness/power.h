@@ -14,6 +14,9 @@ void power_registers(Bench& bench);
 void power_uoc_bank_legacy(Bench& bench);
 void power_uoc_bank_wake(Bench& bench);
 void power_uoc_bank_duty(Bench& bench);
+void power_uoc_bank_off(Bench& bench);
+void power_uoc_bank_off_reads(Bench& bench);
+void power_uoc_bank_off_on(Bench& bench);
 void counter_wrap(Bench& bench);
 
 }  // namespace harness
