@@ -312,7 +312,7 @@ takes a few seconds. The builds run in ``test-top`` but stay out of
    * - ``param-uq24``
      - ``UQ_ENTRIES`` 24
 
-The three ``power_uoc_bank_off`` tests also run on the ``param-uc8x4``
+The four ``power_uoc_bank_off`` tests also run on the ``param-uc8x4``
 harness, as ``test-NAME-uc8x4``, and stay out of ``harness-runs`` with it.
 
 Directed tests
@@ -949,6 +949,15 @@ a gated path.
        in flight and one after the front end has drained. The first block
        taken after the second response must hit, and the banks are judged
        wherever the bound falls before that response
+   * - ``power_uoc_bank_off_carry``
+     - a loop whose head ``[0..15]`` ends on the first halfword of a ``lui``.
+       The head is held alone in the FTQ and must come from the cache, UOC_EN
+       is cleared 0 to 3 cycles after its first micro-op is taken, and the
+       predictor sends the next block 0 or 8 cycles after the response, so
+       that block goes to the legacy path with carry-in. In each of eight
+       rounds the straddler must be the first micro-op of that block, come
+       from the legacy path and be delivered once. The banks are judged as
+       above, and UOC_EN is set again after 12 legacy passes
 
 The stream is a function of the blocks taken, so ``power_gating_stream``
 compares two runs only when they take the same blocks. Planted
@@ -964,7 +973,7 @@ The three ``power_uoc_bank`` tests watch the data banks' clock enable
 must find the banks clocked in the next cycle, and stream mode must keep
 them clocked.
 
-The three ``power_uoc_bank_off`` tests use the same monitor and run
+The four ``power_uoc_bank_off`` tests use the same monitor and run
 ``bankoff.S``. With UOC_EN clear the banks must stay gated once the reads of
 the last hits are done, and the specification gives no delay for this. A
 hit's lines are read before rename can take its micro-ops, so we count from
@@ -977,14 +986,19 @@ follow it, as it follows a send. We allow the 4 cycles that the
 specification gives a wake of the legacy path, which leaves two cycles for a
 setting that is registered on its way.
 
-On the current RTL ``power_uoc_bank_off`` and ``power_uoc_bank_off_on`` fail
-at both sizes and are listed in ``KNOWN_FAILING_RUNS``. After UOC_EN is
-cleared the banks stay clocked until the next block goes to the legacy path.
-In ``power_uoc_bank_off`` they were clocked in 1,999 of the 2,147 cycles
-judged, up to the first legacy block after the idle stretch, and STATUS read
-3 in all 40 reads. ``power_uoc_bank_off_on`` found them clocked in all 55
-cycles it judged. ``power_uoc_bank_off_reads`` passes, because the blocks
-that the FTQ still holds go to the legacy path after the write.
+On the current RTL ``power_uoc_bank_off``, ``power_uoc_bank_off_on`` and
+``power_uoc_bank_off_carry`` fail at both sizes and are listed in
+``KNOWN_FAILING_RUNS``. After UOC_EN is cleared the banks stay clocked until
+the next block goes to the legacy path. At seed 11, in ``power_uoc_bank_off``
+they were clocked in 1,999 of the 2,147 cycles judged, up to the first legacy
+block after the idle stretch, and STATUS read 3 in all 40 reads.
+``power_uoc_bank_off_on`` found them clocked in all 55 cycles it judged, and
+``power_uoc_bank_off_carry`` for 7 cycles in each of the four rounds in which
+the predictor resumed 8 cycles after the response. The straddler of
+``power_uoc_bank_off_carry`` was delivered once, from the legacy path, in all
+eight rounds. ``power_uoc_bank_off_reads`` passes, because the blocks that the
+FTQ still holds go to the legacy path after the write. Seeds 1 to 13 gave the
+same verdicts at the shipped size.
 
 Every run also checks the watchdog from the ports. A trip needs LIMIT
 cycles in which rename is ready and takes nothing, so the harness counts

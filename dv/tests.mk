@@ -184,7 +184,8 @@ DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_bound
 DIRECTED_TESTS += power_miss_bound:power power_long_streak:power power_fill_sleep:power power_watchdog:power power_wdog_redirect:power power_gating_stream:power power_registers:power
 DIRECTED_TESTS += power_uoc_bank_legacy:power power_uoc_bank_wake:power power_uoc_bank_duty:power
 DIRECTED_TESTS += counter_wrap:power
-DIRECTED_TESTS += power_uoc_bank_off:bankoff power_uoc_bank_off_reads:bankoff power_uoc_bank_off_on:bankoff
+DIRECTED_TESTS += power_uoc_bank_off:bankoff power_uoc_bank_off_reads:bankoff power_uoc_bank_off_on:bankoff \
+	power_uoc_bank_off_carry:bankoff
 DIRECTED_TESTS += uoc_stale_carry:pairs uoc_snoop_rewrite:rewrite uoc_evict_fused:rewrite
 DIRECTED_TESTS += prefix_loop_exit:prefix prefix_fence_stale:prefix prefix_pair_first:prefix \
 	prefix_nop_end:prefix prefix_one_line:prefix replace_in_flight:prefix replace_sfence:prefix \
@@ -214,7 +215,7 @@ $(foreach seed,$(EVICT_FUSED_SEEDS),$(eval $(call harness_run,test-uoc_evict_fus
 
 # The tests of the data banks after UOC_EN is cleared also run on the harness
 # with a micro-op cache of 8 sets by 4 ways.
-BANK_OFF_TESTS := power_uoc_bank_off power_uoc_bank_off_reads power_uoc_bank_off_on
+BANK_OFF_TESTS := power_uoc_bank_off power_uoc_bank_off_reads power_uoc_bank_off_on power_uoc_bank_off_carry
 $(foreach test,$(BANK_OFF_TESTS),$(eval $(call harness_run,test-$(test)-uc8x4,\
 	--test $(test) --elf $(HARNESS_CASES)/bankoff.elf --seed $(SEED) +verilator+seed+$(SEED),\
 	$(HARNESS_CASES)/bankoff.elf,$(HARNESS_BUILD)/param-uc8x4/tk_harness,PARAM_STATUS)))
@@ -237,7 +238,8 @@ KNOWN_FAILING_RUNS :=
 # The micro-op cache data banks stay clocked in stream mode after UOC_EN is
 # cleared, until the next block goes to the legacy path.
 KNOWN_FAILING_RUNS += test-power_uoc_bank_off test-power_uoc_bank_off-uc8x4 \
-	test-power_uoc_bank_off_on test-power_uoc_bank_off_on-uc8x4
+	test-power_uoc_bank_off_on test-power_uoc_bank_off_on-uc8x4 \
+	test-power_uoc_bank_off_carry test-power_uoc_bank_off_carry-uc8x4
 
 # The runs go through a second make, which takes JOBS slots when no job
 # server runs above it. The harness is the first prerequisite, so that under

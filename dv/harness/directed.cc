@@ -2370,6 +2370,7 @@ const Test kTests[] = {
     {"power_uoc_bank_off", power_uoc_bank_off},
     {"power_uoc_bank_off_reads", power_uoc_bank_off_reads},
     {"power_uoc_bank_off_on", power_uoc_bank_off_on},
+    {"power_uoc_bank_off_carry", power_uoc_bank_off_carry},
     {"uoc_force_legacy", uoc_force_legacy},
     {"uoc_enable_toggle", uoc_enable_toggle},
     {"uoc_filter_on", uoc_filter_on},

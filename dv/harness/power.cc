@@ -1829,4 +1829,174 @@ void power_uoc_bank_off_on(Bench& bench) {
   if (window.judged_windows == 0) bench.fail("no stretch with UOC_EN clear lasted past the bound");
 }
 
+// A hit that leaves a dangling halfword, then UOC_EN cleared before the
+// next sequential block. carry_head streams from the cache and hands its
+// last halfword, the first half of carry_straddler, to the block after it,
+// which the predictor sends only once the write is answered, so that block
+// goes to the legacy path. The straddler must be delivered once, from the
+// legacy path, and the banks must gate as in power_uoc_bank_off. The write
+// follows the head's first micro-op from the cache by 0 to 3 cycles, and
+// the predictor resumes 0 or 8 cycles after the response. UOC_EN is set
+// again after a few legacy passes, and the next round waits for the loop
+// to stream.
+void power_uoc_bank_off_carry(Bench& bench) {
+  need_uoc(bench);
+  const unsigned kRounds = 8;
+  const uint64_t kStreak = 16;
+  const uint64_t kLegacyBlocks = 12;
+  Symbols symbols = symbols_of(bench);
+  uint64_t head = symbol_of(bench, symbols, "carry_head");
+  uint64_t straddler = symbol_of(bench, symbols, "carry_straddler");
+  uint64_t tail = (straddler + 2) & ~uint64_t(31);
+  bench.use_trace(always_taken(bench, head, 10 * 20000));
+  bench.options.mispredict = 0;
+  bench.options.rename_stall = 0.2;
+
+  enum class Phase { kWarm, kArm, kHeld, kWait, kWrite, kRelease, kTail, kLegacy, kSet, kDone };
+  struct State {
+    Phase phase = Phase::kWarm;
+    unsigned round = 0;
+    CacheRun run;
+    unsigned head_seq = 0;
+    uint64_t hold_cycle = 0;
+    uint64_t until = 0;
+    uint64_t response = 0;
+    unsigned tail_seq = 0;
+    bool tail_seen = false;
+    unsigned straddlers = 0;  // micro-ops at the straddler's PC since the head's hit
+    uint64_t legacy_blocks = 0;
+    uint64_t retries = 0;
+    uint64_t carried = 0;  // rounds whose straddler came once from the legacy path
+    std::string error;
+  };
+  auto state = std::make_shared<State>();
+  auto fail_once = [state](const std::string& message) {
+    if (state->error.empty()) state->error = message;
+  };
+  BankMonitor banks(bench);
+  OffWindow window;
+
+  // The head is held alone in the FTQ. When the predictor sends the head and
+  // the block after it in one cycle, the hold is dropped and the next pass
+  // is tried.
+  bench.on_taken = [&bench, state, head, tail](const Block& block) {
+    State& s = *state;
+    if (!block.correct) return;
+    if (s.phase == Phase::kHeld && block.start_pc == tail && block.taken_cycle == s.hold_cycle) {
+      bench.predictor_hold = false;
+      s.phase = Phase::kArm;
+      s.retries++;
+      return;
+    }
+    if (s.phase == Phase::kArm && block.start_pc == head) {
+      bench.predictor_hold = true;
+      s.head_seq = block.seq;
+      s.hold_cycle = block.taken_cycle;
+      s.phase = Phase::kHeld;
+    }
+  };
+  bench.on_sample = [&bench, &banks, &window] {
+    banks.sample();
+    window.sample(bench.now(), banks.enabled);
+    if (window.open) banks.stream = false;
+  };
+  bench.on_uop = [&bench, state, fail_once, &window, head, straddler, tail](const ModelUop& uop,
+                                                                            const Block& block, bool correct) {
+    State& s = *state;
+    unsigned path = bench.last_path();
+    if (correct) s.run.uop(path, block);
+    if (path) window.take(bench.now());
+    if (path && window.open && block.taken_cycle > s.response)
+      fail_once(uop.str() + " came from the micro-op cache in a block taken after UOC_EN was cleared");
+    if (!correct) return;
+    if (uop.pc == straddler) s.straddlers++;
+
+    if (s.phase == Phase::kHeld && block.seq == s.head_seq) {
+      if (!path) {
+        // The head missed in this pass, so the case is tried again.
+        bench.predictor_hold = false;
+        s.retries++;
+        s.phase = Phase::kArm;
+        return;
+      }
+      s.straddlers = 0;
+      s.until = bench.now() + s.round % 4;
+      s.phase = Phase::kWait;
+      return;
+    }
+    if (s.phase == Phase::kTail && block.start_pc == tail && !s.tail_seen) {
+      s.tail_seen = true;
+      s.tail_seq = block.seq;
+      if (path)
+        fail_once("the block after the head came from the micro-op cache with UOC_EN clear, round " +
+                  std::to_string(s.round));
+      if (uop.pc != straddler)
+        fail_once("the block after the head began with " + uop.str() + ", not the straddler at " + hex(straddler));
+    }
+    if (s.phase == Phase::kTail && s.tail_seen && block.seq != s.tail_seq) {
+      if (s.straddlers == 1 && block.start_pc == head)
+        s.carried++;
+      else
+        fail_once("round " + std::to_string(s.round) + " delivered " + std::to_string(s.straddlers) +
+                  " micro-ops at the straddler's PC between the head's hit and the next head");
+      s.legacy_blocks = 0;
+      s.phase = Phase::kLegacy;
+    }
+    if (s.phase == Phase::kLegacy && !path && uop.pc == head) s.legacy_blocks++;
+  };
+  bench.on_cycle = [&bench, state, &window, kRounds, kStreak, kLegacyBlocks] {
+    State& s = *state;
+    switch (s.phase) {
+      case Phase::kWarm:
+        if (s.run.streak >= kStreak) s.phase = Phase::kArm;
+        break;
+      case Phase::kWait:
+        if (bench.now() < s.until) break;
+        s.phase = Phase::kWrite;
+        bench.write_register(reg::kCtrl, kCtrlGateOnly, [&bench, state, &window](uint64_t, bool error) {
+          State& s = *state;
+          if (error) bench.fail("write of CTRL gave an error");
+          s.response = bench.now();
+          s.until = bench.now() + (s.round < 4 ? 0 : 8);
+          s.phase = Phase::kRelease;
+          window.start(bench.now());
+        });
+        break;
+      case Phase::kRelease:
+        if (bench.now() < s.until) break;
+        bench.predictor_hold = false;
+        s.tail_seen = false;
+        s.phase = Phase::kTail;
+        break;
+      case Phase::kLegacy:
+        if (s.legacy_blocks < kLegacyBlocks) break;
+        s.phase = Phase::kSet;
+        bench.write_register(reg::kCtrl, kCtrlDefault, [&bench, state, &window, kRounds](uint64_t, bool error) {
+          State& s = *state;
+          if (error) bench.fail("write of CTRL gave an error");
+          window.close();
+          s.run.streak = 0;
+          s.round++;
+          s.phase = s.round < kRounds ? Phase::kWarm : Phase::kDone;
+          if (s.phase == Phase::kDone) bench.end_trace(0, 400);
+        });
+        break;
+      default:
+        break;
+    }
+  };
+  bench.execute("power_uoc_bank_off_carry");
+  banks.print("power_uoc_bank_off_carry");
+  window.print("power_uoc_bank_off_carry");
+  const State& s = *state;
+  std::printf("power_uoc_bank_off_carry: %u rounds, %" PRIu64 " with the straddler delivered once from the legacy "
+              "path, %" PRIu64 " passes tried again\n",
+              s.round, s.carried, s.retries);
+  if (!s.error.empty()) bench.fail(s.error);
+  if (s.round < kRounds) bench.fail("only " + std::to_string(s.round) + " rounds ran");
+  if (s.carried < kRounds) bench.fail("only " + std::to_string(s.carried) + " rounds carried the straddler over");
+  window.check(bench);
+  banks.check();
+}
+
 }  // namespace harness

@@ -17,6 +17,7 @@ void power_uoc_bank_duty(Bench& bench);
 void power_uoc_bank_off(Bench& bench);
 void power_uoc_bank_off_reads(Bench& bench);
 void power_uoc_bank_off_on(Bench& bench);
+void power_uoc_bank_off_carry(Bench& bench);
 void counter_wrap(Bench& bench);
 
 }  // namespace harness

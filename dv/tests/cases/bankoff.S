@@ -18,3 +18,16 @@ bank_loop:
 	.endr
 	W bne	a0, zero, bank_loop	# halfwords 14 and 15
 
+# LOOP WITH A DANGLING HALFWORD
+# carry_head is not taken and ends on the first halfword of carry_straddler,
+# so the block after it starts with the straddler as carry-in.
+	.org	0x120040
+carry_head:
+	c.addi	a1, 1
+	.rept	7
+	W addi	a2, a2, 1
+	.endr
+carry_straddler:
+	W lui	a3, 0x5a5a5		# 0x13005e, halfword 15
+	W addi	a4, a4, 1
+	W jal	x0, carry_head		# halfwords 3 and 4 of 0x130060

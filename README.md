@@ -212,9 +212,9 @@ mispredictions, and sort and fusion with snoops and upsets), 10 `ipc-` and
 rates, rename stalls and snoop rates, the self-modifying program with the
 cache on and off, 88 directed tests and seven parameter builds (micro-op
 cache 8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue 24). Every one of those
-tests and runs passed. The three `power_uoc_bank_off` tests came later and
-are not in these counts. They add six runs, at the shipped cache size and at
-8x4, and four of them fail on a known issue and are listed in
+tests and runs passed. The four `power_uoc_bank_off` tests came later and
+are not in these counts. They add eight runs, at the shipped cache size and
+at 8x4, and six of them fail on a known issue and are listed in
 `KNOWN_FAILING_RUNS`. `UOP_CACHE_KNOWN_FAILING` is empty. `make lint` and
 `make elab` pass.
 
@@ -467,9 +467,9 @@ time the wake or count pairs do not run on the netlist (doc/layout.rst).
 - Once UOC_EN is cleared, the micro-op cache data banks stay clocked and
   STATUS [0] stays set until the next block goes to the legacy path. The
   specification has the banks gated once the reads of the last hits are
-  done. `power_uoc_bank_off` and `power_uoc_bank_off_on` fail on this at
-  both cache sizes and are listed in `KNOWN_FAILING_RUNS` (doc/test_plan.rst,
-  "Gating, wake and watchdog").
+  done. `power_uoc_bank_off`, `power_uoc_bank_off_on` and
+  `power_uoc_bank_off_carry` fail on this at both cache sizes and are listed
+  in `KNOWN_FAILING_RUNS` (doc/test_plan.rst, "Gating, wake and watchdog").
 - The counters are 64 bits, read-only and cleared only by reset, so their
   wrap needs 2^64 cycles and is not tested. `counter_wrap` checks the
   carries of CNT_CYCLES out of its low 16 bits and the saturation of the
