@@ -20,6 +20,9 @@ The harness fails a run on any of these:
 - a wrong-path micro-op that no planted misprediction explains;
 - a micro-op delivered after a snoop's ack from bytes of the snooped line
   older than that snoop (see `Stale delivery`_);
+- a micro-op offered or taken after a page-fault or access-fault micro-op
+  was taken, with no redirect or resync between them (the message names
+  both micro-ops);
 - any valid or ready output high during reset, or a ready low in the first
   cycle after reset;
 - a handshake or counter that disagrees with the harness's own count;

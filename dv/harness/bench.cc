@@ -525,8 +525,8 @@ void Bench::check_outputs() {
     fail("uop_valid_o " + hex(out_.uop_valid) + " is not contiguous from slot 0");
   if (out_.resync_valid && out_.uop_valid) fail("micro-ops offered in the cycle of resync_valid_o");
   if (fault_stop_ && out_.uop_valid && !in_.redirect)
-    fail("micro-op offered after a fetch fault and before a redirect: " +
-         model_unpack_uop(out_.uop_words, 0).str());
+    fail("micro-op offered after the fault micro-op " + fault_taken_ + ", with no redirect or resync since: " +
+         uop_text(model_unpack_uop(out_.uop_words, 0), get_bit(out_.uop_words, 6)));
   if (out_.snoop_ack_valid && !snoop_open_) fail("snoop ack with no snoop open");
   if (out_.fencei_done && fence_phase_ != Phase::kWait) fail("fencei_done_o with no fence.i open");
   if (out_.sfence_done && sfence_phase_ != Phase::kWait) fail("sfence_done_o with no sfence.vma open");
@@ -554,10 +554,6 @@ void Bench::update() {
       ModelUop uop = model_unpack_uop(words, slot * kUopBits);
       unsigned path = get_bit(words, slot * kUopBits + 6);
       take_uop(uop, path, slot);
-      if ((uop.exc == kExcPageFault || uop.exc == kExcAccessFault) &&
-          ((out_.uop_valid >> (slot + 1)) & 1))
-        fail("micro-op offered after a fetch fault in the same cycle: " +
-             model_unpack_uop(words, (slot + 1) * kUopBits).str());
     }
     last_take_cycle_ = cycle_;
   }

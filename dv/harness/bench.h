@@ -420,6 +420,7 @@ class Bench {
   bool diverged_ = false;
   bool trapped_ = false;
   bool fault_stop_ = false;
+  std::string fault_taken_;  // the fault micro-op that stopped delivery
   bool finished_ = false;
   bool done_ = false;
   uint64_t redirect_due_ = 0;
@@ -520,5 +521,6 @@ class Bench {
 };
 
 std::string hex(uint64_t value);
+std::string uop_text(const ModelUop& uop, unsigned path);
 
 }  // namespace harness

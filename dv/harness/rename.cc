@@ -11,14 +11,17 @@ namespace {
 // Hit runs shorter than this are warm-up or loop exits, not steady state.
 constexpr uint64_t kHitRunCycles = 32;
 
+}  // namespace
+
 std::string uop_text(const ModelUop& uop, unsigned path) {
   return uop.str() + (path ? " path uoc" : " path legacy");
 }
 
-}  // namespace
-
 // MICRO-OPS TAKEN BY RENAME
 void Bench::take_uop(const ModelUop& uop, unsigned path, unsigned slot) {
+  if (fault_stop_)
+    fail("micro-op in slot " + std::to_string(slot) + " taken after the fault micro-op " + fault_taken_ +
+         ", with no redirect or resync between them: " + uop_text(uop, path));
   uops_taken_[path]++;
   insts_taken_ += uop.count;
   last_path_ = path;
@@ -78,7 +81,10 @@ void Bench::take_uop(const ModelUop& uop, unsigned path, unsigned slot) {
              ", from a block fetched before the snoop");
   }
 
-  if (uop.exc == kExcPageFault || uop.exc == kExcAccessFault) fault_stop_ = true;
+  if (uop.exc == kExcPageFault || uop.exc == kExcAccessFault) {
+    fault_stop_ = true;
+    fault_taken_ = uop_text(uop, path) + " taken at cycle " + std::to_string(cycle_);
+  }
   if (uop.exc == kExcPartial) partial_seen++;
   if (finished_) return;
   if (trapped_ || diverged_) {
