@@ -110,6 +110,8 @@ MIX_RUNS := \
 	saxpy-snoop:saxpy:--uoc@off@--mispredict@0.1@--l2-latency@24@--rename-stall@0.1@--snoop-rate@0.02 \
 	nops-mispredict:nops:--uoc@off@--mispredict@0.25@--l2-latency@24@--rename-stall@0.6@--parity-inject@1e-3 \
 	sort-l2-slow-uoc:sort:--uoc@on@--mispredict@0.05@--l2-latency@400@--rename-stall@0.3@--snoop-rate@0.005
+MIX_RUNS += crc32-fault-uoc:crc32:--uoc@on@--mispredict@0.1@--l2-latency@20@--rename-stall@0.2@--snoop-rate@0.02@--parity-inject@1e-4@--fill-error-rate@0.5 \
+	sort-fault:sort:--uoc@off@--mispredict@0.1@--l2-latency@20@--rename-stall@0.2@--snoop-rate@0.02@--parity-inject@1e-4@--fill-error-rate@0.5
 mix_name = $(word 1,$(subst :, ,$(1)))
 mix_kernel = $(word 2,$(subst :, ,$(1)))
 mix_flags = $(subst @, ,$(word 3,$(subst :, ,$(1))))
@@ -225,6 +227,7 @@ param-runs: $(PARAM_STATUS)
 # is printed as well, so that a mended fault is seen and the run taken off
 # this list.
 KNOWN_FAILING_RUNS :=
+KNOWN_FAILING_RUNS += mix-crc32-fault-uoc
 
 # The runs go through a second make, which takes JOBS slots when no job
 # server runs above it. The harness is the first prerequisite, so that under

@@ -402,7 +402,7 @@ void Bench::drive() {
   d.redirect_pc_i = in_.redirect_pc;
   d.redirect_asid_i = in_.redirect_context.asid;
   d.redirect_xlate_i = in_.redirect_context.xlate;
-  in_.uop_ready = !rename_hold && !trapped_ && !finished_ && !in_reset_ &&
+  in_.uop_ready = !rename_hold && (!trapped_ || trap_ready) && !finished_ && !in_reset_ &&
                   !random.chance(options.rename_stall);
   d.uop_ready_i = in_.uop_ready;
 
@@ -673,6 +673,10 @@ void Bench::flush() {
   model.reset_stream();
   leave_live_ = false;
   fault_stop_ = false;
+
+  // A drawn error whose request L2 has not taken leaves with its block
+  for (uint64_t line : drawn_errors_) fill_errors_.erase(line);
+  drawn_errors_.clear();
   stale_uids_.clear();
   stale_lines_.clear();
   snoop_candidates_.clear();

@@ -35,6 +35,7 @@ struct Options {
   double rename_stall = 0;
   uint64_t seed = 1;
   double snoop_rate = 0;
+  double fill_error_rate = 0;  // share of blocks that will miss whose fill gets an error beat
   bool fence_i = false;
   double parity_inject = 0;
   uint64_t max_cycles = 0;
@@ -214,6 +215,8 @@ class Bench {
   bool l2_hold = false;          // no fill beats
   bool check_counters = true;
   bool stop_after_special = false;  // no wrong-path blocks after a trap or redirect point
+  bool trap_ready = false;          // rename stays ready while a trap waits for its redirect
+  bool retry_faults = false;        // a translation fault the trace does not list is retried
   double ack_ready = 0.7;
   unsigned mispredict_partial = 0;  // percent of planted mispredictions that are partial
   unsigned itlb_latency = 4;
@@ -339,6 +342,8 @@ class Bench {
   void wrong_path(const Block& block, const ModelUop& uop);
   void diverge(const char* why);
   void enter_special(size_t index);
+  void redirect_after_trap(const Context& next);
+  bool retried_fault(const ModelUop& uop, const Block& block) const;
   void schedule_redirect(uint64_t pc, const Context& context, uint64_t delay);
   void start_finish();
   void check_final_registers();
@@ -351,6 +356,7 @@ class Bench {
   void regs_update();
   void maintenance_update();
   void random_snoop();
+  void draw_fill_error(Block& block);
   void fill_complete(const Fill& fill);
 
   // stale delivery
@@ -453,6 +459,8 @@ class Bench {
   // L2
   std::deque<Fill> fills_;
   std::map<uint64_t, unsigned> fill_errors_;  // line to beat
+  std::set<uint64_t> drawn_errors_;           // lines of fill_errors_ drawn at random
+  uint64_t fill_errors_drawn_ = 0;
   std::unordered_map<uint64_t, uint64_t> l2_requests_;
   uint64_t l2_request_total_ = 0;
   std::unordered_map<uint64_t, LineState> lines_;

@@ -15,8 +15,8 @@ void usage() {
                "usage: tk_harness --elf FILE --commits FILE [--uoc on|off] [--mispredict P]\n"
                "                  [--mispredict-model stress|branch]\n"
                "                  [--l2-latency N] [--rename-stall P] [--seed N] [--snoop-rate P]\n"
-               "                  [--fence-i] [--parity-inject P] [--max-cycles N] [--legacy-ipc]\n"
-               "                  [--uoc-rate] [--figures] [--no-monitors]\n"
+               "                  [--fill-error-rate P] [--fence-i] [--parity-inject P] [--max-cycles N]\n"
+               "                  [--legacy-ipc] [--uoc-rate] [--figures] [--no-monitors]\n"
                "       tk_harness --test NAME [--elf FILE] [--seed N] [options as above]\n"
                "       tk_harness --list\n");
 }
@@ -82,6 +82,8 @@ int main(int argc, char** argv) {
       probability(options.rename_stall);
     } else if (arg == "--snoop-rate") {
       probability(options.snoop_rate);
+    } else if (arg == "--fill-error-rate") {
+      probability(options.fill_error_rate);
     } else if (arg == "--parity-inject") {
       probability(options.parity_inject);
     } else if (arg == "--l2-latency") {

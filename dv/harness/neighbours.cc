@@ -377,6 +377,7 @@ void Bench::take_block(Block block) {
   Translation translation = translate(context, (block.start_pc & kVaMask) >> 12);
   block.fault = translation.fault;
   block.line = pa_of(context, block.start_pc) >> 6;
+  if (options.fill_error_rate > 0) draw_fill_error(block);
   if (on_block) on_block(block);
 
   ModelBlock model_block;
@@ -441,6 +442,27 @@ void Bench::itlb_update() {
 // L2
 void Bench::arm_fill_error(uint64_t line, unsigned beat) { fill_errors_[line] = beat; }
 
+// An error is drawn only for a block that will send the next request of
+// its line: the line is absent, no request, fill or snoop of it is open, and
+// no older block since the last flush shares it. A snoop that poisoned the
+// fill would void the error, so random snoops leave such lines alone.
+void Bench::draw_fill_error(Block& block) {
+  uint64_t line = block.line;
+  if (finished_ || block.fault != kFaultNone || fill_errors_.count(line) || line_state(line) != LineState::kAbsent)
+    return;
+  if ((out_.l2_req_valid && out_.l2_req_line == line) || ((snoop_pending_ || snoop_open_) && snoop_line_ == line))
+    return;
+  for (const Fill& fill : fills_)
+    if (fill.line == line) return;
+  for (const Block& older : live_)
+    if (older.line == line) return;
+  if (!random.chance(options.fill_error_rate)) return;
+  block.fill_error = true;
+  fill_errors_[line] = unsigned(random.range(0, 1));
+  drawn_errors_.insert(line);
+  fill_errors_drawn_++;
+}
+
 LineState Bench::line_state(uint64_t line) const {
   auto found = lines_.find(line);
   LineState state = found == lines_.end() ? LineState::kAbsent : found->second;
@@ -482,6 +504,9 @@ void Bench::random_snoop() {
     line = fills_.front().line;
   else
     line = pa_of(context_now_, random.range(exec_low_, exec_high_ - 1)) >> 6;
+  if (fill_errors_.count(line)) return;
+  for (const Fill& fill : fills_)
+    if (fill.line == line && fill.error_beat >= 0) return;
   snoop_pending_ = true;
   snoop_line_ = line;
   snoop_accepted_ = nullptr;
@@ -522,6 +547,7 @@ void Bench::l2_update() {
     if (error != fill_errors_.end()) {
       fill.error_beat = int(error->second);
       fill_errors_.erase(error);
+      drawn_errors_.erase(fill.line);
     }
     fills_.push_back(fill);
     l2_requests_[fill.line]++;

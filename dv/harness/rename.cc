@@ -143,6 +143,19 @@ void Bench::commit_check(const ModelUop& uop, const Block& block) {
   }
 
   auto special = trace.special.find(at);
+  if (uop.exc != kExcNone && retried_fault(uop, block) &&
+      (special == trace.special.end() || special->second.exc != uop.exc)) {
+    // The instruction is not executed, so rename traps and redirects to it.
+    exceptions_seen[uop.exc]++;
+    commit_ = at;
+    last_progress_cycle_ = cycle_;
+    last_commit_cycle_ = cycle_;
+    note("trap on " + uop.str() + ", retried");
+    if (on_uop) on_uop(uop, block, true);
+    trapped_ = true;
+    redirect_after_trap(context_now_);
+    return;
+  }
   if (uop.exc != kExcNone) {
     if (special == trace.special.end() || special->second.exc != uop.exc)
       fail("exception micro-op on the correct path that the trace does not expect: " + uop.str());
@@ -232,12 +245,25 @@ void Bench::enter_special(size_t index) {
        hex(trace.pc[index]));
   Context next = special.set_context ? special.context : context_now_;
   if (special.action) special.action(*this);
+  redirect_after_trap(next);
+}
+
+// The steps a handler pushed come first.
+void Bench::redirect_after_trap(const Context& next) {
   auto remaining = std::make_shared<uint64_t>(random.range(1, redirect_delay));
   push_step([remaining] { return (*remaining)-- == 0; });
   push_step([this, next] {
     if (commit_ < trace.size()) schedule_redirect(trace.pc[commit_], next, 0);
     return true;
   });
+}
+
+// A fill error drawn at random is in no trace, and neither is a
+// translation fault of a test that lets rename retry it. A trace entry of
+// another kind at the same commit takes effect on the retry.
+bool Bench::retried_fault(const ModelUop& uop, const Block& block) const {
+  if (block.fill_error) return uop.exc == kExcAccessFault;
+  return retry_faults && block.fault != kFaultNone && uop.exc == block.fault;
 }
 
 // END OF RUN
@@ -407,6 +433,8 @@ int Bench::run(const std::string& name) {
 void Bench::execute(const std::string& name) {
   begin(name);
   while (!done_) cycle();
+  if (options.fill_error_rate > 0 && exceptions_seen[kExcAccessFault] == 0)
+    fail("no fill error reached rename on the correct path, of " + std::to_string(fill_errors_drawn_) + " drawn");
 }
 
 void Bench::begin(const std::string& name) {
@@ -436,6 +464,9 @@ void Bench::summary() {
       " snoops, %" PRIu64 " upsets, %" PRIu64 " L2 requests, %" PRIu64 " ITLB lookups\n",
       name.c_str(), trace.size(), uops_taken_[0] + uops_taken_[1], uops_discarded_, cycles, ipc,
       blocks_taken_, redirects_, resyncs_, snoops_, flips_, l2_request_total_, itlb_lookups_);
+  if (options.fill_error_rate > 0)
+    std::printf("FILL ERRORS %s: %" PRIu64 " drawn, %" PRIu64 " access faults taken on the correct path\n",
+                name.c_str(), fill_errors_drawn_, exceptions_seen[kExcAccessFault]);
   if (snoops_)
     std::printf("GENERATIONS %s: %" PRIu64 " micro-ops checked against an acked snoop of their lines, %" PRIu64
                 " entries seen built\n",
