@@ -31,6 +31,15 @@ The harness fails a run on any of these:
   ``[start - 2, end]``;
 - no instruction retired for 20,000 cycles (the cycle watchdog).
 
+Rename treats a fault on the correct path as a core treats a trap. It drops
+``uop_ready_i``, runs the handler that the trace gives the entry, and
+redirects 1 to 8 cycles after the handler is done to the next entry of the
+trace, which holds the faulting instruction again or the code the handler
+returns to. A fill error that the harness drew at random (see `Random fill
+errors`_) is in no trace, so rename then redirects to the faulting
+instruction itself. The reference model delivers nothing after a fault until
+the next redirect or resync.
+
 The counters are read through the register port at the end of every run.
 CNT_UOPS_UOC, CNT_UOPS_LEGACY and CNT_INSTS must equal the harness's counts
 of micro-ops taken by path and of their instruction counts. The others are
@@ -191,11 +200,12 @@ Runs
      - self-modifying code with fence.i, snoops and parity upsets, cache on
        and off
    * - ``mix-NAME``
-     - ten runs with settings the runs above leave out: L2 latencies of 1 to
-       400 cycles, up to a quarter of the blocks mispredicted, rename stalled
-       in up to 90% of cycles, snoops and upsets on other kernels, and the
-       self-modifying program with mispredictions (``MIX_RUNS`` in
-       dv/tests.mk gives each setting)
+     - twelve runs with settings the runs above leave out: L2 latencies of 1
+       to 400 cycles, up to a quarter of the blocks mispredicted, rename
+       stalled in up to 90% of cycles, snoops and upsets on other kernels,
+       random fill errors with the cache on and off, and the self-modifying
+       program with mispredictions (``MIX_RUNS`` in dv/tests.mk gives each
+       setting)
    * - ``ipc-NAME``
      - every kernel with the cache off and rename always ready, measuring
        instructions per cycle against 3.6
@@ -207,6 +217,9 @@ Runs
        parameters (see `Parameter builds`_)
    * - ``test-NAME``
      - the directed tests below
+   * - ``test-NAME-uc8x4``
+     - the fault tests (see `Silence after a fetch fault`_) on the harness of
+       ``param-uc8x4``
    * - ``test-NAME-seedN``
      - a directed test at a seed at which it failed in a campaign of seeds 1
        to 40, kept as a regression run after the fault was mended
@@ -771,6 +784,77 @@ than three times, fails, since a case that never paired proves nothing.
        then goes to the legacy path and must not be built from the stale
        pointer (``inclusion_a``, ``stale_carry_never_built_a``), and every
        other round snoops the hit's line with a new straddler
+
+Silence after a fetch fault
+---------------------------
+
+These tests run the program ``faults.S`` (dv/harness/faults.cc) with the
+cache on, in ASID 5 with translation on. CTRL is written as UOC_EN and
+GATE_EN before the redirect that enters ASID 5, so every legacy block is a
+build candidate. The loop page (VA 0x500000) and the miss page (VA
+0x501000) hold only 32-bit ``addi``, and the predictor cuts them into the
+blocks that the test's trace gives.
+
+A loop of A (0x500000 [0..15], not taken) and B (0x500020 [0..15], taken to
+A) runs 60 passes, and its blocks must come from the cache in the last
+pass. Rename then redirects to A, which now ends at halfword 7, taken to C
+(0x501040 [0..3]) on a line never fetched, and C is taken to B. Rename is
+always ready.
+
+C faults. Rename stays ready for 600 cycles before it traps and redirects to
+C, and the harness's check fails the run on any micro-op offered or taken in
+that time. The stretch is kept below the watchdog's LIMIT of 1,024 cycles,
+so no resync is expected in it, although the rule would allow one. After
+the trap C's line is fetched again without an error, and the loop runs 40
+more passes, which must include micro-ops from the cache. A run also fails
+when the FTQ took no block behind C before C's fault reached rename,
+because such a case holds nothing back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``fault_silence_fill``
+     - L2 answers C's miss with an error on the first beat
+   * - ``fault_silence_page``, ``fault_silence_access``
+     - C's page gives a page fault or an access fault in the ITLB, and the
+       handler maps it before the trap's redirect
+   * - ``fault_silence_switches``
+     - the loop also holds E (0x500080 [0..15]), and behind C come B (a
+       hit), D (0x501100 [0..3], on another line never fetched) and E (a
+       hit); the error is on the second beat
+   * - ``fault_silence_pair``
+     - C is taken to the other window of its line (0x501060 [0..3]), which
+       must enter I1 with C (``mon_fetch_pair_o``), and then to F (0x501200
+       [0..15], a third new line), so the blocks right behind the fault are
+       legacy
+
+Each test also runs on the 8 by 4 micro-op cache (``-uc8x4``). On the
+current RTL ``fault_silence_fill`` and ``fault_silence_switches`` fail at
+both sizes and at seeds 1 to 11. C's access fault (path 0) is followed in
+the next cycle by B's micro-ops from the cache (path 1, with the next
+``seq``), with no redirect between them. The other three tests pass.
+
+Random fill errors
+~~~~~~~~~~~~~~~~~~
+
+``--fill-error-rate P`` gives a block an error on one beat of its line's
+fill, with probability P, when that block will send the next request of
+the line. The line must be absent from the instruction cache as far as the
+harness can tell, no request, fill or snoop of it may be open, and no older
+block since the last flush may lie in it. The model then expects an access
+fault for the block. A flush drops the error while L2 has not taken its
+request. Random snoops leave a line with an error alone, because a snoop
+that poisons the fill voids the error.
+
+``mix-crc32-fault-uoc`` (cache on) and ``mix-sort-fault`` (cache off) run
+at P = 0.5 with a snoop every 50 cycles on average, so that lines the
+snoops drop are fetched again often. On the current RTL the first fails on
+the fault above, with a fill error on the legacy block at 0x10080 and the
+cached block at 0x10070 behind it. The second passes with 50 access faults
+on the correct path, and the same setting passed crc32 and sort with the
+cache off at seeds 1 to 5 (25 to 76 faults a run).
 
 Control settings
 ----------------
@@ -1363,6 +1447,9 @@ Cases not covered yet
 Known weaknesses
 ----------------
 
+- Random fill errors fall only on lines that the harness knows to be
+  absent, so a line evicted by replacement or by a parity error is fetched
+  again without one, and no random snoop meets a fill with an error.
 - The unit testbench cannot tell the line buffer's clear by fence.i apart
   from the clear by a build write. fence.i also removes every entry, and a
   row is read again only after a build has written it. Only the bank-read

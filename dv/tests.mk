@@ -194,6 +194,8 @@ DIRECTED_TESTS += pair_window:pairs pair_line_halves:pairs pair_line_cross:pairs
 	pair_replay_older:pairs pair_replay_younger:pairs pair_double_miss:pairs pair_parity_younger:pairs \
 	pair_snoop:pairs pair_fence_i:pairs pair_redirect:pairs pair_straddle:pairs pair_empty_block:pairs \
 	pair_tight_loop:pairs pair_rotated_loop:pairs
+FAULT_TESTS := fault_silence_fill fault_silence_page fault_silence_access fault_silence_switches fault_silence_pair
+DIRECTED_TESTS += $(FAULT_TESTS:%=%:faults)
 directed_name = $(word 1,$(subst :, ,$(1)))
 directed_program = $(HARNESS_CASES)/$(word 2,$(subst :, ,$(1))).elf
 $(foreach test,$(DIRECTED_TESTS),$(eval $(call harness_run,test-$(call directed_name,$(test)),\
@@ -213,6 +215,12 @@ $(foreach seed,$(EVICT_FUSED_SEEDS),$(eval $(call harness_run,test-uoc_evict_fus
 	--test uoc_evict_fused --elf $(HARNESS_CASES)/rewrite.elf --seed $(seed) +verilator+seed+$(seed),\
 	$(HARNESS_CASES)/rewrite.elf)))
 
+# The fault tests run on the harness with the 8 by 4 micro-op cache too,
+# and count with the parameter builds.
+$(foreach test,$(FAULT_TESTS),$(eval $(call harness_run,test-$(test)-uc8x4,\
+	--test $(test) --elf $(HARNESS_CASES)/faults.elf --seed $(SEED) +verilator+seed+$(SEED),\
+	$(HARNESS_CASES)/faults.elf,$(HARNESS_BUILD)/param-uc8x4/tk_harness,PARAM_STATUS)))
+
 # The longest runs start first, so that none of them is left running alone
 # at the end of a parallel make.
 LONG_RUNS := test-decode_sweep test-power_gating_stream test-power_long_streak
@@ -228,6 +236,8 @@ param-runs: $(PARAM_STATUS)
 # this list.
 KNOWN_FAILING_RUNS :=
 KNOWN_FAILING_RUNS += mix-crc32-fault-uoc
+KNOWN_FAILING_RUNS += test-fault_silence_fill test-fault_silence_fill-uc8x4 test-fault_silence_switches \
+	test-fault_silence_switches-uc8x4
 
 # The runs go through a second make, which takes JOBS slots when no job
 # server runs above it. The harness is the first prerequisite, so that under

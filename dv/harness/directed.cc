@@ -19,11 +19,6 @@ void uoc_filter_off(Bench& bench);
 void uoc_filter_interval(Bench& bench);
 void uoc_flush_build(Bench& bench);
 
-namespace {
-
-using Symbols = std::map<std::string, uint64_t>;
-using PageTable = std::map<uint64_t, Translation>;
-
 // SETUP HELPERS
 Symbols load_symbols(Bench& bench) {
   Symbols symbols;
@@ -37,6 +32,14 @@ uint64_t symbol(Bench& bench, const Symbols& symbols, const std::string& name) {
   if (found == symbols.end()) bench.fail("program " + bench.options.elf + " has no symbol " + name);
   return found->second;
 }
+
+void need_cache(Bench& bench) {
+  if (!bench.options.uoc) bench.fail("this test needs the micro-op cache on (--uoc on)");
+}
+
+namespace {
+
+using PageTable = std::map<uint64_t, Translation>;
 
 BranchChoice coin(uint64_t seed) {
   auto random = std::make_shared<Random>(seed * 7919 + 17);
@@ -1432,9 +1435,6 @@ void decode_sweep(Bench& bench) {
 // These tests run with the micro-op cache on, and each also checks that the
 // code it aims at was delivered from the cache, since a case the cache never
 // reached proves nothing.
-void need_cache(Bench& bench) {
-  if (!bench.options.uoc) bench.fail("this test needs the micro-op cache on (--uoc on)");
-}
 
 // Takes the branch with the given probability, from a seed of its own.
 BranchChoice biased(uint64_t seed, double taken) {

@@ -129,11 +129,13 @@ int main(int argc, char** argv) {
     for (const std::string& name : harness::directed_tests()) std::printf("%s\n", name.c_str());
     for (const std::string& name : harness::pair_tests()) std::printf("%s\n", name.c_str());
     for (const std::string& name : harness::prefix_tests()) std::printf("%s\n", name.c_str());
+    for (const std::string& name : harness::fault_tests()) std::printf("%s\n", name.c_str());
     return 0;
   }
   int status = 0;
   if (!options.test.empty() && harness::run_pair_test(options, argc, argv, status)) return status;
   if (!options.test.empty() && harness::run_prefix_test(options, argc, argv, status)) return status;
+  if (!options.test.empty() && harness::run_fault_test(options, argc, argv, status)) return status;
   if (!options.test.empty()) return harness::run_directed(options, argc, argv);
   if (options.elf.empty() || options.commits.empty()) {
     usage();

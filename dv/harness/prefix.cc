@@ -32,10 +32,6 @@ uint64_t at(Bench& bench, const Symbols& symbols, const std::string& name) {
   return found->second;
 }
 
-void need_cache(Bench& bench) {
-  if (!bench.options.uoc) bench.fail("this test needs the micro-op cache on (--uoc on)");
-}
-
 // Each branch named in rules is decided from the number of times the walk
 // has reached it. Every other conditional branch is taken.
 BranchChoice steered(Bench& bench, const Symbols& symbols, const std::vector<std::pair<const char*, Rule>>& rules) {
