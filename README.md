@@ -205,15 +205,18 @@ timer saturated in the longest).
 testbench (40 tests), the micro-op cache testbench (58 tests at 32x8 and
 64x8 sets by ways and 56 at 8x4 and 4x2, where two tests that need six sets
 of one bank parity are skipped and say so, and nine pinned runs at seeds
-that once failed) and 171 top-level runs. These are 44 kernel runs (every
+that once failed) and 183 top-level runs. These are 44 kernel runs (every
 kernel with the cache off and on, under the stress and the target
 mispredictions, and sort and fusion with snoops and upsets), 10 `ipc-` and
-10 `upc-` runs, 10 `mix-` runs with other L2 latencies, misprediction
-rates, rename stalls and snoop rates, the self-modifying program with the
-cache on and off, 88 directed tests and seven parameter builds (micro-op
-cache 8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue 24). On this tree every
-test and run passes, and `KNOWN_FAILING_RUNS` and `UOP_CACHE_KNOWN_FAILING`
-are empty. `make lint` and `make elab` pass.
+10 `upc-` runs, 12 `mix-` runs with other L2 latencies, misprediction
+rates, rename stalls, snoop rates and fill error rates, the self-modifying
+program with the cache on and off, 93 directed tests, the five fault tests
+again on the 8x4 micro-op cache, and seven parameter builds (micro-op cache
+8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue 24). `KNOWN_FAILING_RUNS` holds
+the five runs that fail on the fault after a fill error (see the known
+issues), and `UOP_CACHE_KNOWN_FAILING` is empty. Every other test and run
+passed in the last full `make test`, which came before the fault tests and
+the random fill errors. `make lint` and `make elab` pass.
 
 Every top-level run checks the delivered stream against the reference model
 and QEMU's order, and a monitor gives each instruction cache line a
@@ -420,6 +423,14 @@ time the wake or count pairs do not run on the netlist (doc/layout.rst).
 
 ## Known issues
 
+- After an access fault from a fill error on a legacy block, the next
+  block's micro-ops follow from the micro-op cache in the next cycle, with
+  no redirect or resync between them. The specification allows nothing to be
+  delivered after a fault until a redirect or resync. `fault_silence_fill`
+  and `fault_silence_switches` show it at both micro-op cache sizes and at
+  seeds 1 to 11, and `mix-crc32-fault-uoc` meets it with random fill errors.
+  Page and access faults from the ITLB, and a fill error with legacy blocks
+  right behind it (`fault_silence_pair`), are delivered correctly.
 - The share and data-read targets hold together on seven kernels, not
   eight. Under the target runs the share reaches 85% on nine kernels
   (strings gives 68.9%) and the data reads fall by 80% on eight (fusion
