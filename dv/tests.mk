@@ -110,6 +110,8 @@ MIX_RUNS := \
 	saxpy-snoop:saxpy:--uoc@off@--mispredict@0.1@--l2-latency@24@--rename-stall@0.1@--snoop-rate@0.02 \
 	nops-mispredict:nops:--uoc@off@--mispredict@0.25@--l2-latency@24@--rename-stall@0.6@--parity-inject@1e-3 \
 	sort-l2-slow-uoc:sort:--uoc@on@--mispredict@0.05@--l2-latency@400@--rename-stall@0.3@--snoop-rate@0.005
+MIX_RUNS += crc32-fault-uoc:crc32:--uoc@on@--mispredict@0.1@--l2-latency@20@--rename-stall@0.2@--snoop-rate@0.02@--parity-inject@1e-4@--fill-error-rate@0.5 \
+	sort-fault:sort:--uoc@off@--mispredict@0.1@--l2-latency@20@--rename-stall@0.2@--snoop-rate@0.02@--parity-inject@1e-4@--fill-error-rate@0.5
 mix_name = $(word 1,$(subst :, ,$(1)))
 mix_kernel = $(word 2,$(subst :, ,$(1)))
 mix_flags = $(subst @, ,$(word 3,$(subst :, ,$(1))))
@@ -194,6 +196,8 @@ DIRECTED_TESTS += pair_window:pairs pair_line_halves:pairs pair_line_cross:pairs
 	pair_replay_older:pairs pair_replay_younger:pairs pair_double_miss:pairs pair_parity_younger:pairs \
 	pair_snoop:pairs pair_fence_i:pairs pair_redirect:pairs pair_straddle:pairs pair_empty_block:pairs \
 	pair_tight_loop:pairs pair_rotated_loop:pairs
+FAULT_TESTS := fault_silence_fill fault_silence_page fault_silence_access fault_silence_switches fault_silence_pair
+DIRECTED_TESTS += $(FAULT_TESTS:%=%:faults)
 directed_name = $(word 1,$(subst :, ,$(1)))
 directed_program = $(HARNESS_CASES)/$(word 2,$(subst :, ,$(1))).elf
 $(foreach test,$(DIRECTED_TESTS),$(eval $(call harness_run,test-$(call directed_name,$(test)),\
@@ -213,12 +217,15 @@ $(foreach seed,$(EVICT_FUSED_SEEDS),$(eval $(call harness_run,test-uoc_evict_fus
 	--test uoc_evict_fused --elf $(HARNESS_CASES)/rewrite.elf --seed $(seed) +verilator+seed+$(seed),\
 	$(HARNESS_CASES)/rewrite.elf)))
 
-# The tests of the data banks after UOC_EN is cleared also run on the harness
-# with a micro-op cache of 8 sets by 4 ways.
+# The fault and bank-gating tests also run on the harness with a micro-op
+# cache of 8 sets by 4 ways, and count with the parameter builds.
 BANK_OFF_TESTS := power_uoc_bank_off power_uoc_bank_off_reads power_uoc_bank_off_on power_uoc_bank_off_carry
 $(foreach test,$(BANK_OFF_TESTS),$(eval $(call harness_run,test-$(test)-uc8x4,\
 	--test $(test) --elf $(HARNESS_CASES)/bankoff.elf --seed $(SEED) +verilator+seed+$(SEED),\
 	$(HARNESS_CASES)/bankoff.elf,$(HARNESS_BUILD)/param-uc8x4/tk_harness,PARAM_STATUS)))
+$(foreach test,$(FAULT_TESTS),$(eval $(call harness_run,test-$(test)-uc8x4,\
+	--test $(test) --elf $(HARNESS_CASES)/faults.elf --seed $(SEED) +verilator+seed+$(SEED),\
+	$(HARNESS_CASES)/faults.elf,$(HARNESS_BUILD)/param-uc8x4/tk_harness,PARAM_STATUS)))
 
 # The longest runs start first, so that none of them is left running alone
 # at the end of a parallel make.
@@ -234,6 +241,9 @@ param-runs: $(PARAM_STATUS)
 # is printed as well, so that a mended fault is seen and the run taken off
 # this list.
 KNOWN_FAILING_RUNS :=
+KNOWN_FAILING_RUNS += mix-crc32-fault-uoc
+KNOWN_FAILING_RUNS += test-fault_silence_fill test-fault_silence_fill-uc8x4 test-fault_silence_switches \
+	test-fault_silence_switches-uc8x4
 
 # The micro-op cache data banks stay clocked in stream mode after UOC_EN is
 # cleared, until the next block goes to the legacy path.
