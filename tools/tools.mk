@@ -44,9 +44,16 @@ SYNTH = $(call synth_command,$(TOP),$(SYN_DIR),)
 # netlist is handed in whole, so the flow's own synthesis only copies it.
 # The arguments are the unit, its work folder and its netlist.
 PNR_OPENROAD = /usr/local/bin/laypnr
+
+# laypnr's tree builder spends skew on timing unless -max_skew bounds it.
+# Unbounded, it gave the instruction cache and the micro-op cache data banks
+# trees of up to 13 levels with 280 to 340 ps of skew, and every register
+# then lay that far from the one that the port delays count from. The flow's
+# two default options are kept, although laypnr always does both.
+PNR_CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 60
 pnr_flow = $(MAKE) --no-print-directory -C $(2) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(abspath $(2)) \
-  OPENROAD_EXE=$(PNR_OPENROAD) NUM_CORES=$(PNR_CORES) \
+  OPENROAD_EXE=$(PNR_OPENROAD) NUM_CORES=$(PNR_CORES) CTS_ARGS='$(PNR_CTS_ARGS)' \
   DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(3)) $(PNR_SETTINGS_$(1)) finish
 
 # EQUIVALENCE
