@@ -1,8 +1,8 @@
 Tinker-UOC layout
 =================
 
-The full front end synthesizes to about 420,000 cells (``make synth``),
-which is past the requirements' limit of 40,000 cells for a block laid out
+The full front end synthesizes to 499,196 cells (``make synth``), which
+is past the requirements' limit of 40,000 cells for a block laid out
 whole. We therefore lay out units one at a time, each from the same flow
 settings and constraints, and keep the full netlist for gate-level tests.
 ``make pnr`` takes every unit in ``PNR_UNITS`` (``pnr/pnr.mk``) through the
@@ -27,12 +27,16 @@ Units
 Units are laid out at their shipped size where the layout takes minutes
 rather than hours on two cores, and otherwise at a size that the parameter
 builds of the top-level tests already run (``PARAM_BUILDS`` in
-``dv/tests.mk``). The guide is about 40,000 cells, and the aligner and the
-micro-op cache data banks, a little above it, are laid out whole. The cell
-counts and slacks in this section were measured by ``make pnr-synth-<unit>``,
-which runs the synthesis step of a unit alone and prints its summary. The
-flow's count at floorplan, in the layout table, is up to 2% higher, after
-the floorplan step's tie cell and timing changes.
+``dv/tests.mk``). The guide is about 40,000 cells. The aligner and the
+micro-op cache data banks are above it but are laid out whole, because
+neither has a smaller build and each finishes in about ten minutes. The cell
+counts and slacks in this section come from the synthesis step of
+``make pnr-<unit>``, in the same runs as the layout table, except the
+48-entry micro-op queue, which ``make pnr-synth-tk_uop_queue
+PNR_PARAMETERS_tk_uop_queue=ENTRIES=48`` synthesized alone. The flow's
+count at floorplan, in the layout table, is higher by the tie cells that the
+floorplan step adds for constant pins, 2,673 of them in the instruction
+cache and under 0.5% of the cells elsewhere.
 
 .. list-table::
    :header-rows: 1
@@ -54,32 +58,22 @@ the floorplan step's tie cell and timing changes.
      - 32 blocks, translation and breakpoints
    * - ``tk_aligner``
      - shipped
-     - 56,681 cells, above the guide, but it has no smaller build and
-       finishes in about 10 minutes
+     - 53,317 cells, above the guide
    * - ``tk_icache``
      - shipped
      - 24 macros (eight each of 128x64 tags, 256x256 and 256x32 data) and
        the data clock gate
    * - ``tk_uop_cache_data``
      - shipped
-     - the micro-op cache data banks, with 26 macros of 128x64 and a clock
-       gate, at 48,942 cells a little above the guide
+     - the micro-op cache data banks and line buffer, with 26 macros of
+       128x64 and a clock gate, at 72,147 cells above the guide
 
-Two units miss the clock at synthesis, on its wire estimate, and are
-closed by the layout flow's repair. The aligner misses by 95.6 ps, from
-``window_i[353]`` into the fetch buffer entry ``u_fetch_buffer.entry_q[199]``
-(38 cells deep). The instruction cache misses by 127.2 ps, from the miss
-unit's ``written_q[0]`` through 11 cells into the address pins of the
-256x256 data macros.
-
-The instruction cache and the micro-op cache data banks, the two units with
-clock gates and macros, get clock trees of 12 and 18 levels from
-``make pnr``, with up to 510 and 630 ps of insertion delay after clock tree
-synthesis, against 4 and 5 levels elsewhere. We have not found what makes
-these trees deep. The input ports are timed against the ideal clock, so
-every path from an input to a register needs that delay again in hold
-buffers. The instruction cache takes about 17,000 of them, and its hold is
-met only after the repair that follows global routing.
+Every unit meets the clock at synthesis, on its wire estimate. The aligner
+has the least slack, +48.2 ps, on an input path from ``window_i[167]``
+through the boundary search into the stage register
+``u_stage.entry_q[446]`` (34 cells deep), and the FTQ follows with
++76.6 ps. The aligner's worst input path after layout has +480.7 ps at WC
+(``make pnr-tk_aligner``).
 
 The following unit is not laid out by ``make pnr``:
 
@@ -95,14 +89,133 @@ and output has a maximum delay of 20% of the period and a minimum delay of
 25 ps, with a ``BUFx2`` driving each input and 4 fF on each output, as in
 synthesis.
 
+The port delays count from the clock's arrival at one register of the unit
+(``-reference_pin``), the first by name that ``clk_i`` reaches without a
+clock gate. The units are laid out alone, so a port stands for a register of
+a neighbour, and that register sits on the same balanced tree and sees the
+clock when ours do. Before clock tree synthesis the clock is ideal and the
+arrival is the clock edge. From the tree on, the arrival follows the tree at
+each corner and through every repair, including the one that the flow runs
+inside its clock tree step. The SDC that each step writes keeps the
+reference, so the final report times the ports the same way. In
+``make pnr-tk_icache`` the reference register sees the clock 316 ps after
+the edge at WC and 172 ps after it at BC.
+
+We first timed the ports against the ideal clock. Every path from an input
+to a register was then credited with the unit's insertion delay at setup
+and charged with it at hold, and every path to an output the reverse. The
+instruction cache took 17,386 hold buffers for it, and the paths that they
+lengthened left 104.5 ps of setup slack at WC. With the reference it took 4
+hold buffers and has 502.8 ps. Two of its paths show the change:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - check
+     - ideal clock
+     - reference register
+   * - ``l2_req_ready_i`` to ``u_miss.request_q``
+     - hold at BC
+     - +60.9 ps through 21 hold buffers
+     - +24.4 ps through 2 cells
+   * - ``u_miss.written_q[0]`` to ``ic_data_reads_o[0]``
+     - setup at WC
+     - +221.4 ps
+     - +747.1 ps
+
+Both columns were measured on the routed design of ``make pnr-tk_icache``,
+the first with the SDC and tree settings before this change.
+
+A virtual clock for the ports, with the unit's insertion delay as source
+latency, would not serve. It carries one latency for both corners, while
+the tree's delay at BC is little more than half of that at WC, so hold at
+BC would be credited with the difference. The flow also repairs timing
+inside its clock tree step before the step's hook (``POST_CTS_TCL``) runs,
+so a latency measured in the hook would come after that repair.
+
+The reference register stands for every register of a neighbour, so a port
+path can be off by the skew between registers of the tree, which is
+bounded at 60 ps (see "Clock trees").
+
 The reset is unbuffered until placement, so the flow reads the SDC twice.
 Before the floorplan only data pins are timed. ``PRE_CTS_TCL`` sources the
 same file again before clock tree synthesis, and the second pass finds the
-clock already defined and sets the reset's delays and driving cell. From
-there on the reset's recovery and removal checks are timed and repaired
-with the rest.
+clock already defined and sets the reset's delays, from the same reference
+register, and its driving cell. From there on the reset's recovery and
+removal checks are timed and repaired with the rest.
 
 There are no timing exceptions.
+
+Clock trees
+-----------
+
+The router's tree builder delays registers for setup slack unless the skew
+is bounded. Left alone in ``make pnr-tk_icache`` and
+``make pnr-tk_uop_cache_data``, it built trees of 5 to 12 and 6 to 13
+levels, with 314 and 280 ps of skew and up to 524 and 557 ps of insertion
+delay at WC. We built the tree again on the placed instruction cache with
+one suspect changed at a time. A shorter buffer distance (60 um) or smaller
+sink clusters (20 sinks within 30 um) left over 290 ps of skew, and
+ignoring the delay behind the clock gate made it worse (17 levels, 639 ps).
+On both placed units, a tree built without timing, or with the skew bounded
+at 50 or 60 ps, came out 5 to 8 levels deep with 17 to 37 ps of skew, with
+the clock gate and the macros' clock pins in place. With the bound, the
+worst setup slack right after the tree was no lower than without it (175
+against 172 ps in the instruction cache, 463 against 459 ps in the data
+banks). The flow now bounds the skew at 60 ps (``tools/README.rst``). These
+two units still have deeper trees than the others because their dies,
+sized around the macros, are 4.7 and 2.8 times the aligner's.
+
+The trees of ``make pnr-<unit>`` with that bound, as the clock tree step
+reports them (levels from the root to a register, insertion delay at WC):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - levels
+     - insertion delay
+     - skew
+     - hold buffers
+   * - ``tk_path_ctrl``
+     - 3 to 4
+     - 87 to 111 ps
+     - 24 ps
+     - 0
+   * - ``tk_decoder``
+     - 3
+     - 93 to 114 ps
+     - 21 ps
+     - 0
+   * - ``tk_uop_queue``
+     - 4
+     - 163 to 174 ps
+     - 11 ps
+     - 1
+   * - ``tk_ftq``
+     - 4
+     - 145 to 160 ps
+     - 14 ps
+     - 2
+   * - ``tk_aligner``
+     - 5
+     - 195 to 218 ps
+     - 23 ps
+     - 0
+   * - ``tk_icache``
+     - 6 to 8
+     - 307 to 345 ps
+     - 38 ps
+     - 4
+   * - ``tk_uop_cache_data``
+     - 6 to 8
+     - 272 to 317 ps
+     - 45 ps
+     - 11
+
+Hold buffers are counted in the routed netlist. The unbounded trees of the
+instruction cache and the data banks had taken 17,386 and 11,905.
 
 Corners
 -------
