@@ -518,6 +518,11 @@ never spans a block of the other path. A group with no micro-op (an empty
 block) is accepted without a write. After a flush the oldest unwritten block
 is the FTQ's next sequence number.
 
+A page-fault or access-fault micro-op ends the stream. From the cycle after
+it is written, neither path has a group accepted until the next flush. A fill
+error is found in the instruction cache after U1 has sent the younger blocks,
+and their micro-op cache hits would otherwise be written behind the fault.
+
 Micro-op cache
 ~~~~~~~~~~~~~~
 
@@ -763,7 +768,7 @@ flush clears, such as the aligner's carry, is never left stale. The first I1
 after a wake wins over a snoop's tag read. The path is idle for gating when
 the count of blocks sent to the legacy path, less the decoder's done reports
 that the queue accepted, is zero. A block dropped behind a fault keeps the
-count above zero until the redirect that must follow it.
+count above zero until the next flush.
 
 Two gate enables are formed from flops of the same clock edge as the flops
 they gate: the legacy enable (``legacy_en_q`` in ``tk_path_power``) and the

@@ -168,6 +168,8 @@ module tk_path_ctrl
   logic pack_accept;
   done_count_t dec_done_count;
   done_count_t advance;
+  logic [DELIVER_WIDTH-1:0] wr_fault;  // page or access fault micro-op written
+  logic fault_stop_q;  // nothing more is written until the flush
 
   // ELIGIBILITY AND LOOKUP
   for (genvar k = 0; k < BLOCKS; k++) begin : g_block
@@ -424,8 +426,10 @@ module tk_path_ctrl
   assign owner = path_e'(path_q[path_index_t'(next_seq_q)]);
   assign dec_group = |dec_valid_i || |dec_done_valid_i;
 
-  assign dec_ready_o = !flush_i && owner == PATH_LEGACY && (!dec_valid_i[0] || wr_ready_i);
-  assign pack_ready_o = !flush_i && owner == PATH_UOC && (!pack_uop_valid_i[0] || wr_ready_i);
+  assign dec_ready_o = !flush_i && !fault_stop_q && owner == PATH_LEGACY &&
+      (!dec_valid_i[0] || wr_ready_i);
+  assign pack_ready_o = !flush_i && !fault_stop_q && owner == PATH_UOC &&
+      (!pack_uop_valid_i[0] || wr_ready_i);
   assign dec_accept = dec_group && dec_ready_o;
   assign pack_accept = pack_valid_i && pack_ready_o;
 
@@ -465,6 +469,24 @@ module tk_path_ctrl
       next_seq_q <= '0;
     end else begin
       next_seq_q <= next_seq_d;
+    end
+  end
+
+  // FAULT STOP
+  // Both paths are held from the cycle after a page or access fault
+  // micro-op until the flush. A fill error is found only after U1 has sent
+  // the younger blocks, and the fault's done report would otherwise hand the
+  // queue to their micro-op cache hits.
+  for (genvar k = 0; k < DELIVER_WIDTH; k++) begin : g_fault
+    assign wr_fault[k] = wr_valid_o[k] &&
+        (wr_uop_o[k].exc == EXC_PAGE_FAULT || wr_uop_o[k].exc == EXC_ACCESS_FAULT);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_stop_q <= 1'b0;
+    end else begin
+      fault_stop_q <= !flush_i && (fault_stop_q || |wr_fault);
     end
   end
 
@@ -561,6 +583,10 @@ module tk_path_ctrl
   `TK_ASSERT(WriteContiguous, ((wr_valid_o + 1'b1) & wr_valid_o) == '0)
   `TK_ASSERT(DecodeHold, dec_held |=> dec_group || flush_i)
   `TK_ASSERT(PackHold, pack_held |=> pack_valid_i || flush_i)
+
+  // Nothing written behind a fetch fault until a flush
+  `TK_ASSERT(FaultEndsGroup, (wr_fault & (wr_valid_o >> 1)) == '0)
+  `TK_ASSERT(NothingAfterFault, |wr_fault |=> (wr_valid_o == '0) until flush_i)
 
   `TK_ASSERT_KNOWN(TakeKnown, present_take_o)
   `TK_ASSERT_KNOWN(ReadyKnown, {dec_ready_o, pack_ready_o, slot_grant_o})

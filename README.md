@@ -482,6 +482,14 @@ time the wake or count pairs do not run on the netlist (doc/layout.rst).
   queue's bound). Inclusion is proved for a block's own line only, and the
   straddler's previous-line pointer rests on `inclusion_a` in simulation.
   The instruction cache is in no proof.
+- `write_order-safe` and `write_order-fair` fail, because the write order
+  now holds both paths after a page-fault or access-fault micro-op until the
+  next flush. Their harness lets the abstract decoder write such micro-ops,
+  and its progress properties (`owner_progress_a`, `owner_progress_uoc_a`)
+  and its bound (`first_written_bound_a`) still expect writes after them.
+  With those properties limited to the cycles before such a write, and the
+  fair task's stream kept free of fetch faults, both tasks passed and the
+  stop itself was proved, but dv/formal does not hold that change.
 - The build model of `make model` leaves out multi-line entries, the taken
   flag and carry-out, the two stages of the allocation plan and the line
   buffer's replacement order (doc/protocol_models.rst). Two of its
