@@ -518,6 +518,11 @@ never spans a block of the other path. A group with no micro-op (an empty
 block) is accepted without a write. After a flush the oldest unwritten block
 is the FTQ's next sequence number.
 
+A page-fault or access-fault micro-op ends the stream. From the cycle after
+it is written, neither path has a group accepted until the next flush. A fill
+error is found in the instruction cache after U1 has sent the younger blocks,
+and their micro-op cache hits would otherwise be written behind the fault.
+
 Micro-op cache
 ~~~~~~~~~~~~~~
 
