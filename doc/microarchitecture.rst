@@ -456,6 +456,8 @@ decided in order with the mode left by the block before it.
   eligible and not sequential. Such a block owes a probe, so it waits and is
   probed as block 0 in the next cycle. A taken target is therefore never
   fetched inside a pair without having been looked up.
+- Clearing ``UOC_EN`` ends stream mode in the next cycle, whether or not a
+  block follows. Stream mode then comes back only through a probe that hits.
 
 Up to two blocks per cycle enter the legacy issue queue, which has four
 entries. Its room is judged from the registered queue, so no I1 take reaches
@@ -477,10 +479,12 @@ and the packer drops the micro-ops of the last line that end past the
 block's end.
 A sequential block sent to the legacy path right behind a block sent to the
 micro-op cache gets ``after_uoc``, and with it that block's dangling halfword
-and icache pointer when it has one (``uoc_carry``). The aligner takes that
-halfword as its carry. The dangling halfword is held in the tag flops beside
-the carry-out flag, not in the data line, so that U1 hands it over in the
-same cycle without waiting for a data read.
+and icache pointer when it has one (``uoc_carry``). The handoff follows the
+path of the last block U1 took (``stream_q``), not the mode, so the halfword
+is still handed over when stream mode ended without a legacy block. The
+aligner takes that halfword as its carry. The dangling halfword is held in
+the tag flops beside the carry-out flag, not in the data line, so that U1
+hands it over in the same cycle without waiting for a data read.
 
 U1's carry register holds the halfword, its icache pointer, the ASID of the
 block that left it and a not-to-build bit. The entry that left the halfword
@@ -813,11 +817,12 @@ The micro-op cache data banks sit behind one ``tk_clock_gate`` inside
      - a line is written this cycle
 
 The path controller's flop covers the cycle after a hit, which is the cycle
-U2 makes the block's first read, so no wake delay is needed. The other two
-terms let every access clock its bank on its own, so reads left in the queue
-after a switch to legacy mode and the build writes of legacy mode never meet
-a gated bank. The queue, the line buffer and the packer stay on the free
-clock. A queued read clocks the banks even when its lines are buffered,
-because the buffer compare settles in U2, too late for an enable that is
-taken from a flop. Its bank enable stays low, so the bank is clocked but not
-accessed.
+U2 makes the block's first read, so no wake delay is needed. It falls in the
+same cycle as stream mode, also when ``UOC_EN`` clears with no block sent.
+The other two terms let every access clock its bank on its own, so reads
+left in the queue after a switch to legacy mode and the build writes of
+legacy mode never meet a gated bank. The queue, the line buffer and the
+packer stay on the free clock. A queued read clocks the banks even when its
+lines are buffered, because the buffer compare settles in U2, too late for
+an enable that is taken from a flop. Its bank enable stays low, so the bank
+is clocked but not accessed.

@@ -115,9 +115,13 @@ module tk_path_ctrl
   end
 
   // U1 STATE
-  // The mode is the path of the last block U1 took, and the carry fields
-  // belong to that block when it went to the micro-op cache.
-  logic stream_q;
+  // The carry fields belong to the last block U1 took when it went to the
+  // micro-op cache (stream_q). Stream mode also ends when UOC_EN clears,
+  // but the next sequential block must still take that block's halfword,
+  // so the handoff keeps following stream_q.
+  logic stream_q;  // the last block U1 took went to the micro-op cache
+  logic stream_ended_q;  // UOC_EN cleared since then
+  logic stream_mode;
   logic carry_out_q;
   logic [15:0] carry_bits_q;
   ic_ptr_t carry_ptr_q;
@@ -195,7 +199,7 @@ module tk_path_ctrl
   // Block 0 is matched in stream mode and, in legacy mode, only where no
   // carry can be lost (a taken target or the first block after a flush).
   // Block 1 is matched as if block 0 hit.
-  assign probe[0] = present_valid_i[0] && eligible[0] && (stream_q || !present_i[0].sequential);
+  assign probe[0] = present_valid_i[0] && eligible[0] && (stream_mode || !present_i[0].sequential);
   assign probe[1] = probe[0] && present_valid_i[1] && eligible[1];
 
   assign hit[0] = probe[0] && lookup_hit_i[0];
@@ -333,7 +337,17 @@ module tk_path_ctrl
   assign legacy_stale_o[0] = legacy_push[0] && routed[0].uoc_carry && carry_stale_q;
   assign legacy_stale_o[1] = 1'b0;
 
-  assign stream_mode_o = stream_q;
+  // STREAM MODE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_ended_q <= 1'b0;
+    end else begin
+      stream_ended_q <= !take[0] && (stream_ended_q || !uoc_en_i);
+    end
+  end
+
+  assign stream_mode = stream_q && !stream_ended_q;
+  assign stream_mode_o = stream_mode;
 
   // EVENTS
   always_comb begin

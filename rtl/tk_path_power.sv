@@ -22,6 +22,7 @@ module tk_path_power
     input logic miss_open_i,  // an icache miss is open, a poisoned one included
     input logic fill_write_i,  // a fill writes the icache data RAMs this cycle
     input logic stream_mode_i,  // the path controller is in stream mode
+    input logic uoc_allowed_i,  // UOC_EN set
 
     // ENABLES
     output logic ic_data_en_o,  // clock enable of the icache data RAMs
@@ -177,10 +178,14 @@ module tk_path_power
   // the micro-op cache, which is the cycle of that block's first bank read.
   // In legacy mode only the data banks' own queued reads and build writes
   // clock them, so the switch back adds no cycle and needs no settle time.
+  // Stream mode ends in the cycle after a legacy send or after UOC_EN
+  // clears, so the flop drops on the same terms to fall together with the
+  // mode.
   logic uoc_data_en_q;
   logic uoc_data_en_d;
 
-  assign uoc_data_en_d = !gate_en_i || stream_hit_i || (stream_mode_i && !legacy_send_i);
+  assign uoc_data_en_d = !gate_en_i || stream_hit_i ||
+      (stream_mode_i && !legacy_send_i && uoc_allowed_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,6 +313,7 @@ module tk_path_power
   `TK_ASSERT(uoc_data_ungated_a, !gate_en_i |=> uoc_data_en_o)
   `TK_ASSERT(uoc_data_off_in_legacy_a, $past(gate_en_i && !stream_hit_i)
                                        && gate_en_i && !stream_mode_i |-> !uoc_data_en_o)
+  `TK_ASSERT(uoc_data_off_when_disallowed_a, $past(gate_en_i && !uoc_allowed_i) |-> !uoc_data_en_o)
 
   // Watchdog request and trips
   `TK_ASSERT_HOLD(resync_held_a, resync_q, resync_valid_i || redirect_i)
