@@ -456,8 +456,9 @@ decided in order with the mode left by the block before it.
   eligible and not sequential. Such a block owes a probe, so it waits and is
   probed as block 0 in the next cycle. A taken target is therefore never
   fetched inside a pair without having been looked up.
-- Clearing ``UOC_EN`` ends stream mode in the next cycle, whether or not a
-  block follows. Stream mode then comes back only through a probe that hits.
+- Clearing ``UOC_EN`` or forcing legacy mode ends stream mode in the next
+  cycle, whether or not a block follows. Stream mode then comes back only
+  through a probe that hits.
 
 Up to two blocks per cycle enter the legacy issue queue, which has four
 entries. Its room is judged from the registered queue, so no I1 take reaches
@@ -818,11 +819,11 @@ The micro-op cache data banks sit behind one ``tk_clock_gate`` inside
 
 The path controller's flop covers the cycle after a hit, which is the cycle
 U2 makes the block's first read, so no wake delay is needed. It falls in the
-same cycle as stream mode, also when ``UOC_EN`` clears with no block sent.
-The other two terms let every access clock its bank on its own, so reads
-left in the queue after a switch to legacy mode and the build writes of
-legacy mode never meet a gated bank. The queue, the line buffer and the
-packer stay on the free clock. A queued read clocks the banks even when its
-lines are buffered, because the buffer compare settles in U2, too late for
-an enable that is taken from a flop. Its bank enable stays low, so the bank
-is clocked but not accessed.
+same cycle as stream mode, also when ``UOC_EN`` clears or legacy mode is
+forced with no block sent. The other two terms let every access clock its
+bank on its own, so reads left in the queue after a switch to legacy mode
+and the build writes of legacy mode never meet a gated bank. The queue, the
+line buffer and the packer stay on the free clock. A queued read clocks the
+banks even when its lines are buffered, because the buffer compare settles
+in U2, too late for an enable that is taken from a flop. Its bank enable
+stays low, so the bank is clocked but not accessed.

@@ -485,7 +485,7 @@ module tk_frontend
       .miss_open_i   (miss_open),
       .fill_write_i  (fill_write),
       .stream_mode_i (stream_mode),
-      .uoc_allowed_i (config_q.uoc_en),
+      .uoc_allowed_i (config_q.uoc_en && !force_legacy),
       .ic_data_en_o  (ic_data_en),
       .legacy_en_o   (legacy_en),
       .i1_allow_o    (i1_allow),

@@ -116,11 +116,11 @@ module tk_path_ctrl
 
   // U1 STATE
   // The carry fields belong to the last block U1 took when it went to the
-  // micro-op cache (stream_q). Stream mode also ends when UOC_EN clears,
-  // but the next sequential block must still take that block's halfword,
-  // so the handoff keeps following stream_q.
+  // micro-op cache (stream_q). Stream mode also ends when UOC_EN clears or
+  // legacy mode is forced, but the next sequential block must still take
+  // that block's halfword, so the handoff keeps following stream_q.
   logic stream_q;  // the last block U1 took went to the micro-op cache
-  logic stream_ended_q;  // UOC_EN cleared since then
+  logic stream_ended_q;  // UOC_EN cleared or legacy forced since then
   logic stream_mode;
   logic carry_out_q;
   logic [15:0] carry_bits_q;
@@ -342,7 +342,7 @@ module tk_path_ctrl
     if (!rst_ni) begin
       stream_ended_q <= 1'b0;
     end else begin
-      stream_ended_q <= !take[0] && (stream_ended_q || !uoc_en_i);
+      stream_ended_q <= !take[0] && (stream_ended_q || !uoc_en_i || force_legacy_i);
     end
   end
 

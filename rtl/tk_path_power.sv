@@ -22,7 +22,7 @@ module tk_path_power
     input logic miss_open_i,  // an icache miss is open, a poisoned one included
     input logic fill_write_i,  // a fill writes the icache data RAMs this cycle
     input logic stream_mode_i,  // the path controller is in stream mode
-    input logic uoc_allowed_i,  // UOC_EN set
+    input logic uoc_allowed_i,  // UOC_EN set and legacy mode not forced
 
     // ENABLES
     output logic ic_data_en_o,  // clock enable of the icache data RAMs
@@ -178,9 +178,9 @@ module tk_path_power
   // the micro-op cache, which is the cycle of that block's first bank read.
   // In legacy mode only the data banks' own queued reads and build writes
   // clock them, so the switch back adds no cycle and needs no settle time.
-  // Stream mode ends in the cycle after a legacy send or after UOC_EN
-  // clears, so the flop drops on the same terms to fall together with the
-  // mode.
+  // Stream mode ends in the cycle after a legacy send, or after UOC_EN
+  // clears or legacy mode is forced, so the flop drops on the same terms to
+  // fall together with the mode.
   logic uoc_data_en_q;
   logic uoc_data_en_d;
 
