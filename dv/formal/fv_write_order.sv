@@ -405,6 +405,26 @@ module fv_write_order
   assign accept_first = (dec_accept && dec_first != '0) || (pack_accept && pack_first != '0);
   assign accept_second = (dec_accept && dec_second != '0) || (pack_accept && pack_second != '0);
 
+  // FETCH FAULTS
+  // A page or access fault micro-op stops the write order until a flush.
+  logic [DELIVER_WIDTH-1:0] wrote_fault;
+  logic faulted_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < DELIVER_WIDTH; k++) begin
+      wrote_fault[k] = wr_valid[k] && wr_ready &&
+          (wr_uop[k].exc == EXC_PAGE_FAULT || wr_uop[k].exc == EXC_ACCESS_FAULT);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      faulted_q <= 1'b0;
+    end else begin
+      faulted_q <= !flush && (faulted_q || wrote_fault != '0);
+    end
+  end
+
   // Pop the blocks that ended, then push those I1 took and U1's hits
   seq_t [FIFO_DEPTH-1:0] legacy_fifo_d;
   logic [FIFO_W-1:0] legacy_count_d;
@@ -637,7 +657,8 @@ module fv_write_order
       issue_count = issue_count + 3'(u_path_ctrl.legacy_valid_q[j]);
     end
     // Every block between the oldest unwritten one and U1 is in exactly one place
-    books_ok = u_path_ctrl.next_seq_q == write_seq_q && distance(ftq_seq_q) <= seq_t'(FTQ_ENTRIES) &&
+    books_ok = u_path_ctrl.next_seq_q == write_seq_q && u_path_ctrl.fault_stop_q == faulted_q &&
+        distance(ftq_seq_q) <= seq_t'(FTQ_ENTRIES) &&
         legacy_count_q <= FIFO_W'(FIFO_DEPTH) && uoc_count_q <= FIFO_W'(FIFO_DEPTH) &&
         seq_t'(legacy_count_q) + seq_t'(uoc_count_q) + seq_t'(issue_count) == distance(ftq_seq_q);
 
@@ -727,10 +748,13 @@ module fv_write_order
       // block has its group taken whenever the queue has room
       owner_progress_a :
       assert (!(path_of(write_seq_q) == PATH_LEGACY && legacy_count_q != '0 && dec_group &&
-                wr_ready && !flush) || dec_accept);
+                wr_ready && !flush && !faulted_q) || dec_accept);
       owner_progress_uoc_a :
       assert (!(path_of(write_seq_q) == PATH_UOC && uoc_count_q != '0 && pack_valid_i &&
-                wr_ready && !flush) || pack_accept);
+                wr_ready && !flush && !faulted_q) || pack_accept);
+
+      // Nothing is written after a fetch fault until a flush
+      fault_stops_a : assert (!faulted_q || wr_valid == '0);
 
       // Nothing duplicated: each specimen is written once
       written_once_a :
@@ -740,6 +764,10 @@ module fv_write_order
       // The invariants proved by the safe task hold here too, because this
       // task only narrows its environment.
       assume (books_ok && legacy_fifo_ok && uoc_fifo_ok && issue_ok && specimen_ok);
+
+      // A fetch fault ends the stream until a flush, so the bound is proved
+      // for streams in which the decoder writes no fault micro-op
+      assume (wrote_fault == '0);
 
       // The earlier specimen is written within BOUND cycles of U1
       first_written_bound_a : assert (first_age_q < AGE_W'(BOUND) || first_written_q);
