@@ -1002,7 +1002,9 @@ below, not the path of each block.
 - In stream mode every block is looked up, and a miss sends that block and
   the blocks after it to the legacy path. In legacy mode a block is looked up
   only when it is not sequential (a taken target, or the first block after a
-  redirect or resync), and a hit switches back to stream mode.
+  redirect or resync), and a hit switches back to stream mode. Stream mode
+  also ends in the cycle after ``UOC_EN`` is cleared or legacy mode is
+  forced, whether or not another block comes.
 - A legacy block is a build candidate only when its reuse filter bit was
   already set when it was sent to the legacy path and the check at the
   aligner found no entry that serves it, so a block is built on its second

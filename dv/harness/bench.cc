@@ -263,6 +263,7 @@ void Bench::reset(unsigned count, const std::function<void()>& before_release) {
   wdog_limit_ = 1024;
   wdog_stall_ = wdog_bound_ = 0;
   sleep_after_ = 16;
+  ctrl_ = reg::kCtrlReset;
   note("reset");
 
   for (unsigned i = 0; i < count; i++) cycle();
@@ -741,6 +742,7 @@ void Bench::regs_update() {
     reg_saw_resync_ = false;
     if (head.write && head.address == reg::kWdog) wdog_limit_ = head.data & 0xffff;
     if (head.write && head.address == reg::kPower) sleep_after_ = head.data & 0xff;
+    if (head.write && head.address == reg::kCtrl) ctrl_ = head.data;
     bool bkpt = head.write && head.address >= reg::kBkpt0 && head.address <= reg::kBkpt0 + 24 &&
                 !(head.address & 7);
     if (bkpt)

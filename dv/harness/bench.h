@@ -53,6 +53,9 @@ struct Translation {
 // REGISTER MAP
 namespace reg {
 constexpr uint16_t kCtrl = 0x000;
+constexpr uint64_t kCtrlReset = 0x7;
+constexpr uint64_t kCtrlUocEnable = 1;
+constexpr uint64_t kCtrlForceLegacy = 8;
 constexpr uint16_t kPower = 0x008;
 constexpr uint16_t kFilter = 0x010;
 constexpr uint16_t kWdog = 0x018;
@@ -181,6 +184,8 @@ class Bench {
   bool sfence_open() const { return sfence_phase_ == Phase::kWait; }
   bool fence_idle() const { return fence_phase_ == Phase::kIdle; }
   bool register_open() const { return reg_accepted_; }
+  // UOC_EN set and FORCE_LEGACY clear, from the last CTRL write taken
+  bool uoc_allowed() const { return (ctrl_ & reg::kCtrlUocEnable) && !(ctrl_ & reg::kCtrlForceLegacy); }
   void arm_fill_error(uint64_t line, unsigned beat);  // next request of the line
   void redirect_now();  // rename redirects to the oldest instruction not retired
   void push_step(std::function<bool()> step) { steps_.push_back(std::move(step)); }
@@ -514,6 +519,7 @@ class Bench {
   uint64_t wdog_stall_ = 0;
   uint64_t wdog_bound_ = 0;
   uint64_t sleep_after_ = 16;
+  uint64_t ctrl_ = reg::kCtrlReset;
 
   // micro-op cache measurement
   uint64_t uoc_blocks_ = 0;            // blocks whose micro-ops came from the cache

@@ -251,6 +251,10 @@ void unrelated_snoops(Bench& bench, unsigned every) {
 // block sent to the micro-op cache while the banks are gated, which is
 // always a switch from legacy mode.
 //
+// Stream mode also ends once UOC_EN is cleared or legacy mode is forced. The
+// monitor ends it when the CTRL write is taken or the forcing is seen, which
+// is no later than the design does.
+//
 // A cycle that sends a hit and a legacy block is told apart by
 // mon_legacy_switch_o. In stream mode that leaves a legacy block followed by
 // a hit taken target unresolved, and the monitor takes it as legacy mode, so
@@ -300,6 +304,7 @@ class BankMonitor {
       stream = true;
     else if (send)
       stream = false;
+    if (!bench_.uoc_allowed() || d.mon_forced_o) stream = false;
     hit_last_ = hit;
   }
 
