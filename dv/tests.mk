@@ -241,15 +241,6 @@ param-runs: $(PARAM_STATUS)
 # is printed as well, so that a mended fault is seen and the run taken off
 # this list.
 KNOWN_FAILING_RUNS :=
-KNOWN_FAILING_RUNS += mix-crc32-fault-uoc
-KNOWN_FAILING_RUNS += test-fault_silence_fill test-fault_silence_fill-uc8x4 test-fault_silence_switches \
-	test-fault_silence_switches-uc8x4
-
-# The micro-op cache data banks stay clocked in stream mode after UOC_EN is
-# cleared, until the next block goes to the legacy path.
-KNOWN_FAILING_RUNS += test-power_uoc_bank_off test-power_uoc_bank_off-uc8x4 \
-	test-power_uoc_bank_off_on test-power_uoc_bank_off_on-uc8x4 \
-	test-power_uoc_bank_off_carry test-power_uoc_bank_off_carry-uc8x4
 
 # The runs go through a second make, which takes JOBS slots when no job
 # server runs above it. The harness is the first prerequisite, so that under
