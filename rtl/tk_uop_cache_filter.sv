@@ -49,9 +49,17 @@ module tk_uop_cache_filter
   endfunction
 
   // LOOKUP AND SET
+  // U1 knows which blocks go to the legacy path only late in its cycle, so
+  // their bits are set a cycle later from registers. A lookup in between
+  // finds them through the pending compare, and a clear in the cycle before
+  // hides the table but not the pending bits.
   logic [ENTRIES-1:0] seen_q;
   logic [ENTRIES-1:0] seen_d;
   index_t [1:0] index;
+  logic [1:0] pending_q;  // blocks of the last cycle, bits not yet set
+  index_t [1:0] pending_index_q;
+  logic [1:0][1:0] pending_match;
+  logic cleared_q;  // the last cycle cleared the filter
   interval_t count_q;
   interval_t count_d;
   interval_t count_sum;
@@ -59,7 +67,10 @@ module tk_uop_cache_filter
 
   for (genvar k = 0; k < 2; k++) begin : g_lookup
     assign index[k] = block_hash(block_asid_i[k], block_window_i[k], block_start_i[k]);
-    assign block_seen_o[k] = seen_q[index[k]];
+    for (genvar p = 0; p < 2; p++) begin : g_pending
+      assign pending_match[k][p] = pending_q[p] && pending_index_q[p] == index[k];
+    end
+    assign block_seen_o[k] = (!cleared_q && seen_q[index[k]]) || |pending_match[k];
   end
 
   // CLEAR COUNT
@@ -69,21 +80,33 @@ module tk_uop_cache_filter
 
   // The blocks of the clearing cycle set their bits in the fresh table.
   always_comb begin
-    seen_d = clear ? '0 : seen_q;
-    for (int unsigned k = 0; k < 2; k++) begin
-      if (block_valid_i[k]) begin
-        seen_d[index[k]] = 1'b1;
+    seen_d = cleared_q ? '0 : seen_q;
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (pending_q[p]) begin
+        seen_d[pending_index_q[p]] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seen_q  <= '0;
-      count_q <= '0;
+      seen_q    <= '0;
+      pending_q <= '0;
+      cleared_q <= 1'b0;
+      count_q   <= '0;
     end else begin
-      seen_q  <= seen_d;
-      count_q <= count_d;
+      seen_q    <= seen_d;
+      pending_q <= block_valid_i;
+      cleared_q <= clear;
+      count_q   <= count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (block_valid_i[k]) begin
+        pending_index_q[k] <= index[k];
+      end
     end
   end
 
