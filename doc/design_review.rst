@@ -15,7 +15,9 @@ strings, sort and memcpy kernels and then on all ten (see "Micro-op cache
 figures" below). Rows whose fix is not built say so. Rows C10 and C11
 come from pipelining the micro-op cache tags for the clock. Rows R17 to
 R21 come from the review of the change that keys micro-op cache entries
-without their end and serves blocks by prefix.
+without their end and serves blocks by prefix. Rows C12 and C13 are faults
+of the fault and gating rules found by test cases written from the
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -429,6 +431,34 @@ without their end and serves blocks by prefix.
        80.0% to 76.6%.
      - ``make test-uop-cache`` random runs (assertions ``AllocNotPinned``
        and ``write_not_pinned_a``)
+   * - C12
+     - A is cached, and A is taken to C, whose line was never fetched, and
+       C is taken to B, which is cached. U1 sends C to the legacy path and
+       B to the micro-op cache before C's fill returns with an error. C's
+       access fault is written, its done report hands the queue to the
+       micro-op cache path, and B's micro-ops follow in the next cycle with
+       no redirect.
+     - wrong stream
+     - The write order holds both paths from the cycle after a page-fault
+       or access-fault micro-op is written until the next flush, whatever
+       the number of path switches behind it.
+     - ``make test`` runs ``test-fault_silence_fill`` and
+       ``test-fault_silence_switches`` at both cache sizes and
+       ``mix-crc32-fault-uoc``; assertion ``NothingAfterFault``; proof
+       ``write_order-safe`` (``fault_stops_a``)
+   * - C13
+     - A one-window loop streams from the micro-op cache, then CTRL is
+       written with GATE_EN alone and the predictor sends nothing. The mode
+       changed only when U1 took a block, so STATUS read 3 and the data
+       banks stayed clocked until the next legacy block.
+     - power
+     - Stream mode ends in the cycle after UOC_EN is cleared or legacy mode
+       is forced. The mode flop that drives the dangling halfword's handoff
+       still follows the last block taken, so the next sequential legacy
+       block takes the halfword.
+     - ``make test`` runs ``test-power_uoc_bank_off``,
+       ``test-power_uoc_bank_off_on`` and ``test-power_uoc_bank_off_carry``
+       at both cache sizes; assertion ``uoc_data_off_when_disallowed_a``
 
 Micro-op cache figures
 ----------------------

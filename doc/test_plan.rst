@@ -836,11 +836,7 @@ because such a case holds nothing back.
        [0..15], a third new line), so the blocks right behind the fault are
        legacy
 
-Each test also runs on the 8 by 4 micro-op cache (``-uc8x4``). On the
-current RTL ``fault_silence_fill`` and ``fault_silence_switches`` fail at
-both sizes and at seeds 1 to 11. C's access fault (path 0) is followed in
-the next cycle by B's micro-ops from the cache (path 1, with the next
-``seq``), with no redirect between them. The other three tests pass.
+Each test also runs on the 8 by 4 micro-op cache (``-uc8x4``).
 
 Random fill errors
 ~~~~~~~~~~~~~~~~~~
@@ -856,11 +852,8 @@ that poisons the fill voids the error.
 
 ``mix-crc32-fault-uoc`` (cache on) and ``mix-sort-fault`` (cache off) run
 at P = 0.5 with a snoop every 50 cycles on average, so that lines the
-snoops drop are fetched again often. On the current RTL the first fails on
-the fault above, with a fill error on the legacy block at 0x10080 and the
-cached block at 0x10070 behind it. The second passes with 50 access faults
-on the correct path, and the same setting passed crc32 and sort with the
-cache off at seeds 1 to 5 (25 to 76 faults a run).
+snoops drop are fetched again often. Each run fails when no fill error
+reaches rename on the correct path.
 
 Control settings
 ----------------
@@ -1059,7 +1052,9 @@ plants none and checks that both runs took the same blocks.
 The three ``power_uoc_bank`` tests watch the data banks' clock enable
 (``mon_uoc_data_en_o``) and U1's sends. A block sent to the micro-op cache
 must find the banks clocked in the next cycle, and stream mode must keep
-them clocked.
+them clocked. The monitor follows stream mode from U1's sends, and ends it
+when a CTRL write that clears UOC_EN or sets FORCE_LEGACY is taken, or when
+the watchdog forces legacy mode.
 
 The four ``power_uoc_bank_off`` tests use the same monitor and run
 ``bankoff.S``. With UOC_EN clear the banks must stay gated once the reads of
@@ -1073,20 +1068,6 @@ controller needs one cycle to leave stream mode and the enable one more to
 follow it, as it follows a send. We allow the 4 cycles that the
 specification gives a wake of the legacy path, which leaves two cycles for a
 setting that is registered on its way.
-
-On the current RTL ``power_uoc_bank_off``, ``power_uoc_bank_off_on`` and
-``power_uoc_bank_off_carry`` fail at both sizes and are listed in
-``KNOWN_FAILING_RUNS``. After UOC_EN is cleared the banks stay clocked until
-the next block goes to the legacy path. At seed 11, in ``power_uoc_bank_off``
-they were clocked in 1,999 of the 2,147 cycles judged, up to the first legacy
-block after the idle stretch, and STATUS read 3 in all 40 reads.
-``power_uoc_bank_off_on`` found them clocked in all 55 cycles it judged, and
-``power_uoc_bank_off_carry`` for 7 cycles in each of the four rounds in which
-the predictor resumed 8 cycles after the response. The straddler of
-``power_uoc_bank_off_carry`` was delivered once, from the legacy path, in all
-eight rounds. ``power_uoc_bank_off_reads`` passes, because the blocks that the
-FTQ still holds go to the legacy path after the write. Seeds 1 to 13 gave the
-same verdicts at the shipped size.
 
 Every run also checks the watchdog from the ports. A trip needs LIMIT
 cycles in which rename is ready and takes nothing, so the harness counts
