@@ -489,6 +489,106 @@ class OffWindow {
   std::vector<std::pair<uint64_t, uint64_t>> statuses_;  // cycle the read was taken, value
 };
 
+// State and steps of the tests that clear UOC_EN. Each test keeps its own
+// phases and counts in a struct built on this one. The hooks and register
+// callbacks hold a pointer to it, so it must live until the run ends.
+struct BankOff {
+  BankOff(Bench& bench, const char* name) : bench(bench), name(name), banks(bench) {}
+
+  Bench& bench;
+  const char* name;
+  BankMonitor banks;
+  OffWindow window;
+  CacheRun run;
+  unsigned round = 0;
+  uint64_t expected = 0;  // micro-ops of the blocks taken
+  uint64_t response = 0;  // to the write that cleared UOC_EN
+  uint64_t next_read = 0;
+  bool reading = false;
+  std::string error;
+
+  void fail_once(const std::string& message) {
+    if (error.empty()) error = message;
+  }
+
+  // Hooks
+  void watch() {
+    bench.on_sample = [this] {
+      banks.sample();
+      window.sample(bench.now(), banks.enabled);
+      if (window.open) banks.stream = false;
+    };
+  }
+
+  void count_taken() {
+    bench.on_taken = [this](const Block& block) { expected += block.uops; };
+  }
+
+  unsigned uop(const ModelUop& micro_op, const Block& block, bool correct) {
+    unsigned path = bench.last_path();
+    if (correct) run.uop(path, block);
+    if (path) window.take(bench.now());
+    if (path && window.open && block.taken_cycle > response && error.empty())
+      error = micro_op.str() + " came from the micro-op cache in a block taken after UOC_EN was cleared";
+    return path;
+  }
+
+  // Phase steps
+  bool warmed(uint64_t streak) const { return run.streak >= streak; }
+
+  bool drained() const { return bench.taken_uops() == expected; }
+
+  void clear_uoc(std::function<void()> answered) {
+    bench.write_register(reg::kCtrl, kCtrlGateOnly, [this, answered](uint64_t, bool failed) {
+      if (failed) bench.fail("write of CTRL gave an error");
+      response = bench.now();
+      answered();
+      window.start(bench.now());
+    });
+  }
+
+  void set_uoc(std::function<void()> answered) {
+    bench.write_register(reg::kCtrl, kCtrlDefault, [this, answered](uint64_t, bool failed) {
+      if (failed) bench.fail("write of CTRL gave an error");
+      window.close();
+      answered();
+    });
+  }
+
+  void read_status(uint64_t every) {
+    if (reading || bench.now() < next_read) return;
+    reading = true;
+    bench.read_register(reg::kStatus, [this, every](uint64_t value, bool failed) {
+      if (failed) bench.fail("read of STATUS gave an error");
+      window.status(bench.now() - 1, value);
+      reading = false;
+      next_read = bench.now() + every;
+    });
+  }
+
+  // Returns false after the last round, once the trace has been cut short
+  bool next_round(unsigned rounds) {
+    run.streak = 0;
+    round++;
+    if (round < rounds) return true;
+    bench.end_trace(0, 400);
+    return false;
+  }
+
+  // Results
+  void execute() { bench.execute(name); }
+
+  void print() const {
+    banks.print(name);
+    window.print(name);
+  }
+
+  void check() const {
+    window.check(bench);
+    banks.check();
+  }
+};
+
 }  // namespace
 
 // MISS BOUND
@@ -1502,54 +1602,36 @@ void power_uoc_bank_off(Bench& bench) {
   bench.options.rename_stall = 0;
 
   enum class Phase { kWarm, kDrain, kWrite, kIdle, kLegacy };
-  struct State {
+  struct State : BankOff {
+    using BankOff::BankOff;
     Phase phase = Phase::kWarm;
-    CacheRun run;
-    uint64_t expected = 0;  // micro-ops of the blocks taken
-    uint64_t response = 0;
-    uint64_t next_read = 0;
-    bool reading = false;
     uint64_t status_before = 0;
     uint64_t legacy_after = 0;
-    std::string error;
   };
-  auto state = std::make_shared<State>();
-  BankMonitor banks(bench);
-  OffWindow window;
+  auto state = std::make_shared<State>(bench, "power_uoc_bank_off");
+  state->watch();
+  state->count_taken();
 
-  bench.on_taken = [state](const Block& block) { state->expected += block.uops; };
-  bench.on_sample = [&bench, &banks, &window] {
-    banks.sample();
-    window.sample(bench.now(), banks.enabled);
-    if (window.open) banks.stream = false;
-  };
-  bench.on_uop = [&bench, state, &window](const ModelUop& uop, const Block& block, bool correct) {
+  bench.on_uop = [state](const ModelUop& uop, const Block& block, bool correct) {
     State& s = *state;
-    unsigned path = bench.last_path();
-    if (correct) s.run.uop(path, block);
-    if (path) window.take(bench.now());
-    if (path && window.open && block.taken_cycle > s.response && s.error.empty())
-      s.error = uop.str() + " came from the micro-op cache in a block taken after UOC_EN was cleared";
+    unsigned path = s.uop(uop, block, correct);
     if (!path && s.phase == Phase::kLegacy) s.legacy_after++;
   };
-  bench.on_cycle = [&bench, state, &window, kStreak, kIdle, kReadEvery] {
+  bench.on_cycle = [&bench, state, kStreak, kIdle, kReadEvery] {
     State& s = *state;
     switch (s.phase) {
       case Phase::kWarm:
-        if (s.run.streak < kStreak) break;
+        if (!s.warmed(kStreak)) break;
         bench.predictor_hold = true;
         s.phase = Phase::kDrain;
         break;
       case Phase::kDrain:
-        if (bench.taken_uops() != s.expected) break;
+        if (!s.drained()) break;
         s.phase = Phase::kWrite;
         bench.read_register(reg::kStatus, [state](uint64_t value, bool) { state->status_before = value; });
-        bench.write_register(reg::kCtrl, kCtrlGateOnly, [&bench, state, &window](uint64_t, bool error) {
-          if (error) bench.fail("write of CTRL gave an error");
-          state->response = bench.now();
+        s.clear_uoc([&bench, state] {
           state->next_read = bench.now() + kGateBound;
           state->phase = Phase::kIdle;
-          window.start(bench.now());
         });
         break;
       case Phase::kIdle:
@@ -1559,24 +1641,17 @@ void power_uoc_bank_off(Bench& bench) {
           bench.end_trace(0, 400);
           break;
         }
-        if (s.reading || bench.now() < s.next_read) break;
-        s.reading = true;
-        bench.read_register(reg::kStatus, [&bench, state, &window, kReadEvery](uint64_t value, bool error) {
-          if (error) bench.fail("read of STATUS gave an error");
-          window.status(bench.now() - 1, value);
-          state->reading = false;
-          state->next_read = bench.now() + kReadEvery;
-        });
+        s.read_status(kReadEvery);
         break;
       default:
         break;
     }
   };
-  bench.execute("power_uoc_bank_off");
-  window.close();
-  banks.print("power_uoc_bank_off");
-  window.print("power_uoc_bank_off");
-  const State& s = *state;
+
+  State& s = *state;
+  s.execute();
+  s.window.close();
+  s.print();
   std::printf("power_uoc_bank_off: STATUS read %s before the write, %" PRIu64
               " legacy micro-ops after the idle stretch\n",
               hex(s.status_before).c_str(), s.legacy_after);
@@ -1584,9 +1659,8 @@ void power_uoc_bank_off(Bench& bench) {
     bench.fail("the loop never streamed " + std::to_string(kStreak) + " blocks from the cache");
   if (!(s.status_before & 1)) bench.fail("STATUS read " + hex(s.status_before) + " after the hits, not in stream mode");
   if (!s.error.empty()) bench.fail(s.error);
-  window.check(bench);
-  banks.check();
-  if (window.reads == 0) bench.fail("no STATUS read was judged");
+  s.check();
+  if (s.window.reads == 0) bench.fail("no STATUS read was judged");
   if (s.legacy_after == 0) bench.fail("no legacy block came after the idle stretch");
 }
 
@@ -1612,45 +1686,27 @@ void power_uoc_bank_off_reads(Bench& bench) {
   bench.options.rename_stall = 0.2;
 
   enum class Phase { kWarm, kStall, kWrite, kHeld, kDrain, kIdle, kSet, kDone };
-  struct State {
+  struct State : BankOff {
+    using BankOff::BankOff;
     Phase phase = Phase::kWarm;
-    unsigned round = 0;
-    CacheRun run;
-    uint64_t expected = 0;
     uint64_t until = 0;
-    uint64_t response = 0;
-    uint64_t next_read = 0;
-    bool reading = false;
     uint64_t after = 0;  // micro-ops from the cache taken after the response, this round
     uint64_t rounds_with_reads = 0, rounds_beyond_queue = 0, most_after = 0;
-    std::string error;
   };
-  auto state = std::make_shared<State>();
-  BankMonitor banks(bench);
-  OffWindow window;
+  auto state = std::make_shared<State>(bench, "power_uoc_bank_off_reads");
+  state->watch();
+  state->count_taken();
 
-  bench.on_taken = [state](const Block& block) { state->expected += block.uops; };
-  bench.on_sample = [&bench, &banks, &window] {
-    banks.sample();
-    window.sample(bench.now(), banks.enabled);
-    if (window.open) banks.stream = false;
-  };
-  bench.on_uop = [&bench, state, &window](const ModelUop& uop, const Block& block, bool correct) {
+  bench.on_uop = [state](const ModelUop& uop, const Block& block, bool correct) {
     State& s = *state;
-    unsigned path = bench.last_path();
-    if (correct) s.run.uop(path, block);
-    if (!path) return;
-    window.take(bench.now());
-    if (!window.open) return;
-    s.after++;
-    if (block.taken_cycle > s.response && s.error.empty())
-      s.error = uop.str() + " came from the micro-op cache in a block taken after UOC_EN was cleared";
+    unsigned path = s.uop(uop, block, correct);
+    if (path && s.window.open) s.after++;
   };
-  bench.on_cycle = [&bench, state, &window, kRounds, kStreak, kIdle, kReadEvery, kQueue, &kStall, &kLetGo] {
+  bench.on_cycle = [&bench, state, kRounds, kStreak, kIdle, kReadEvery, kQueue, &kStall, &kLetGo] {
     State& s = *state;
     switch (s.phase) {
       case Phase::kWarm:
-        if (s.run.streak < kStreak) break;
+        if (!s.warmed(kStreak)) break;
         bench.rename_hold = true;
         s.until = bench.now() + kStall[s.round];
         s.phase = Phase::kStall;
@@ -1659,14 +1715,11 @@ void power_uoc_bank_off_reads(Bench& bench) {
         if (bench.now() < s.until) break;
         bench.predictor_hold = true;
         s.phase = Phase::kWrite;
-        bench.write_register(reg::kCtrl, kCtrlGateOnly, [&bench, state, &window, &kLetGo](uint64_t, bool error) {
+        s.clear_uoc([&bench, state, &kLetGo] {
           State& s = *state;
-          if (error) bench.fail("write of CTRL gave an error");
-          s.response = bench.now();
           s.until = bench.now() + kLetGo[s.round];
           s.after = 0;
           s.phase = Phase::kHeld;
-          window.start(bench.now());
         });
         break;
       case Phase::kHeld:
@@ -1675,7 +1728,7 @@ void power_uoc_bank_off_reads(Bench& bench) {
         s.phase = Phase::kDrain;
         break;
       case Phase::kDrain:
-        if (bench.taken_uops() != s.expected) break;
+        if (!s.drained()) break;
         if (s.after) s.rounds_with_reads++;
         if (s.after > kQueue) s.rounds_beyond_queue++;
         s.most_after = std::max(s.most_after, s.after);
@@ -1686,45 +1739,33 @@ void power_uoc_bank_off_reads(Bench& bench) {
       case Phase::kIdle:
         if (bench.now() >= s.until && !s.reading) {
           s.phase = Phase::kSet;
-          bench.write_register(reg::kCtrl, kCtrlDefault, [&bench, state, &window, kRounds](uint64_t, bool error) {
+          s.set_uoc([&bench, state, kRounds] {
             State& s = *state;
-            if (error) bench.fail("write of CTRL gave an error");
-            window.close();
-            s.run.streak = 0;
-            s.round++;
             bench.predictor_hold = false;
-            s.phase = s.round < kRounds ? Phase::kWarm : Phase::kDone;
-            if (s.phase == Phase::kDone) bench.end_trace(0, 400);
+            s.phase = s.next_round(kRounds) ? Phase::kWarm : Phase::kDone;
           });
           break;
         }
-        if (s.reading || bench.now() < s.next_read) break;
-        s.reading = true;
-        bench.read_register(reg::kStatus, [&bench, state, &window, kReadEvery](uint64_t value, bool error) {
-          if (error) bench.fail("read of STATUS gave an error");
-          window.status(bench.now() - 1, value);
-          state->reading = false;
-          state->next_read = bench.now() + kReadEvery;
-        });
+        s.read_status(kReadEvery);
         break;
       default:
         break;
     }
   };
-  bench.execute("power_uoc_bank_off_reads");
-  banks.print("power_uoc_bank_off_reads");
-  window.print("power_uoc_bank_off_reads");
-  const State& s = *state;
+
+  State& s = *state;
+  s.execute();
+  s.print();
   std::printf("power_uoc_bank_off_reads: %u rounds, %" PRIu64 " with micro-ops from the cache taken after the write's "
               "response, %" PRIu64 " with more than the queue holds, at most %" PRIu64 "\n",
               s.round, s.rounds_with_reads, s.rounds_beyond_queue, s.most_after);
   if (s.round < kRounds) bench.fail("only " + std::to_string(s.round) + " rounds ran");
   if (!s.error.empty()) bench.fail(s.error);
-  window.check(bench);
-  banks.check();
+  s.check();
   if (s.rounds_with_reads < kRounds)
     bench.fail("only " + std::to_string(s.rounds_with_reads) + " rounds cleared UOC_EN with hits still to deliver");
-  if (window.judged_windows < kRounds || window.reads == 0) bench.fail("a stretch with UOC_EN clear was not judged");
+  if (s.window.judged_windows < kRounds || s.window.reads == 0)
+    bench.fail("a stretch with UOC_EN clear was not judged");
 }
 
 // UOC_EN cleared and set again 1 to 12 cycles after the response, with the
@@ -1743,78 +1784,52 @@ void power_uoc_bank_off_on(Bench& bench) {
   bench.options.rename_stall = 0.2;
 
   enum class Phase { kWarm, kDrain, kClear, kCleared, kSet, kResume, kDone };
-  struct State {
+  struct State : BankOff {
+    using BankOff::BankOff;
     Phase phase = Phase::kWarm;
-    unsigned round = 0;
-    CacheRun run;
-    uint64_t expected = 0;
-    uint64_t response = 0;
     uint64_t set_at = 0;
     uint64_t set_response = 0;
     uint64_t hits_again = 0;
-    std::string error;
   };
-  auto state = std::make_shared<State>();
-  BankMonitor banks(bench);
-  OffWindow window;
+  auto state = std::make_shared<State>(bench, "power_uoc_bank_off_on");
+  state->watch();
+  state->count_taken();
 
-  bench.on_taken = [state](const Block& block) { state->expected += block.uops; };
-  bench.on_sample = [&bench, &banks, &window] {
-    banks.sample();
-    window.sample(bench.now(), banks.enabled);
-    if (window.open) banks.stream = false;
-  };
-  bench.on_uop = [&bench, state, &window, kRounds](const ModelUop& uop, const Block& block, bool correct) {
+  bench.on_uop = [state, kRounds](const ModelUop& uop, const Block& block, bool correct) {
     State& s = *state;
-    unsigned path = bench.last_path();
-    if (correct) s.run.uop(path, block);
-    if (path) window.take(bench.now());
-    if (path && window.open && block.taken_cycle > s.response && s.error.empty())
-      s.error = uop.str() + " came from the micro-op cache in a block taken after UOC_EN was cleared";
+    unsigned path = s.uop(uop, block, correct);
     if (s.phase != Phase::kResume || !correct || block.taken_cycle <= s.set_response) return;
 
     // First block taken after UOC_EN is set again
     if (path)
       s.hits_again++;
-    else if (s.error.empty())
-      s.error = "the first block after UOC_EN was set again in round " + std::to_string(s.round) + " (" +
-                hex(block.start_pc) + ", seq " + std::to_string(block.seq) + ") came from the legacy path";
-    s.run.streak = 0;
-    s.round++;
-    s.phase = s.round < kRounds ? Phase::kWarm : Phase::kDone;
-    if (s.phase == Phase::kDone) bench.end_trace(0, 400);
+    else
+      s.fail_once("the first block after UOC_EN was set again in round " + std::to_string(s.round) + " (" +
+                  hex(block.start_pc) + ", seq " + std::to_string(block.seq) + ") came from the legacy path");
+    s.phase = s.next_round(kRounds) ? Phase::kWarm : Phase::kDone;
   };
-  bench.on_cycle = [&bench, state, &window, kStreak] {
+  bench.on_cycle = [&bench, state, kStreak] {
     State& s = *state;
     switch (s.phase) {
       case Phase::kWarm:
-        if (s.run.streak < kStreak) break;
+        if (!s.warmed(kStreak)) break;
         bench.predictor_hold = true;
         s.phase = s.round % 2 ? Phase::kDrain : Phase::kClear;
         break;
       case Phase::kDrain:
-        if (bench.taken_uops() == s.expected) s.phase = Phase::kClear;
+        if (s.drained()) s.phase = Phase::kClear;
         break;
       case Phase::kClear:
         s.phase = Phase::kCleared;
         s.set_at = ~uint64_t(0);
-        bench.write_register(reg::kCtrl, kCtrlGateOnly, [&bench, state, &window](uint64_t, bool error) {
-          State& s = *state;
-          if (error) bench.fail("write of CTRL gave an error");
-          s.response = bench.now();
-          s.set_at = bench.now() + 1 + s.round / 2;
-          window.start(bench.now());
-        });
+        s.clear_uoc([&bench, state] { state->set_at = bench.now() + 1 + state->round / 2; });
         break;
       case Phase::kCleared:
         if (bench.now() < s.set_at) break;
         s.phase = Phase::kSet;
-        bench.write_register(reg::kCtrl, kCtrlDefault, [&bench, state, &window](uint64_t, bool error) {
-          State& s = *state;
-          if (error) bench.fail("write of CTRL gave an error");
-          window.close();
-          s.set_response = bench.now();
-          s.phase = Phase::kResume;
+        s.set_uoc([&bench, state] {
+          state->set_response = bench.now();
+          state->phase = Phase::kResume;
           bench.predictor_hold = false;
         });
         break;
@@ -1822,16 +1837,15 @@ void power_uoc_bank_off_on(Bench& bench) {
         break;
     }
   };
-  bench.execute("power_uoc_bank_off_on");
-  banks.print("power_uoc_bank_off_on");
-  window.print("power_uoc_bank_off_on");
-  const State& s = *state;
+
+  State& s = *state;
+  s.execute();
+  s.print();
   std::printf("power_uoc_bank_off_on: %u rounds, the loop hit again at once in %" PRIu64 "\n", s.round, s.hits_again);
   if (s.round < kRounds) bench.fail("only " + std::to_string(s.round) + " rounds ran");
   if (!s.error.empty()) bench.fail(s.error);
-  window.check(bench);
-  banks.check();
-  if (window.judged_windows == 0) bench.fail("no stretch with UOC_EN clear lasted past the bound");
+  s.check();
+  if (s.window.judged_windows == 0) bench.fail("no stretch with UOC_EN clear lasted past the bound");
 }
 
 // A hit that leaves a dangling halfword, then UOC_EN cleared before the
@@ -1858,28 +1872,21 @@ void power_uoc_bank_off_carry(Bench& bench) {
   bench.options.rename_stall = 0.2;
 
   enum class Phase { kWarm, kArm, kHeld, kWait, kWrite, kRelease, kTail, kLegacy, kSet, kDone };
-  struct State {
+  struct State : BankOff {
+    using BankOff::BankOff;
     Phase phase = Phase::kWarm;
-    unsigned round = 0;
-    CacheRun run;
     unsigned head_seq = 0;
     uint64_t hold_cycle = 0;
     uint64_t until = 0;
-    uint64_t response = 0;
     unsigned tail_seq = 0;
     bool tail_seen = false;
     unsigned straddlers = 0;  // micro-ops at the straddler's PC since the head's hit
     uint64_t legacy_blocks = 0;
     uint64_t retries = 0;
     uint64_t carried = 0;  // rounds whose straddler came once from the legacy path
-    std::string error;
   };
-  auto state = std::make_shared<State>();
-  auto fail_once = [state](const std::string& message) {
-    if (state->error.empty()) state->error = message;
-  };
-  BankMonitor banks(bench);
-  OffWindow window;
+  auto state = std::make_shared<State>(bench, "power_uoc_bank_off_carry");
+  state->watch();
 
   // The head is held alone in the FTQ. When the predictor sends the head and
   // the block after it in one cycle, the hold is dropped and the next pass
@@ -1900,19 +1907,9 @@ void power_uoc_bank_off_carry(Bench& bench) {
       s.phase = Phase::kHeld;
     }
   };
-  bench.on_sample = [&bench, &banks, &window] {
-    banks.sample();
-    window.sample(bench.now(), banks.enabled);
-    if (window.open) banks.stream = false;
-  };
-  bench.on_uop = [&bench, state, fail_once, &window, head, straddler, tail](const ModelUop& uop,
-                                                                            const Block& block, bool correct) {
+  bench.on_uop = [&bench, state, head, straddler, tail](const ModelUop& uop, const Block& block, bool correct) {
     State& s = *state;
-    unsigned path = bench.last_path();
-    if (correct) s.run.uop(path, block);
-    if (path) window.take(bench.now());
-    if (path && window.open && block.taken_cycle > s.response)
-      fail_once(uop.str() + " came from the micro-op cache in a block taken after UOC_EN was cleared");
+    unsigned path = s.uop(uop, block, correct);
     if (!correct) return;
     if (uop.pc == straddler) s.straddlers++;
 
@@ -1933,38 +1930,35 @@ void power_uoc_bank_off_carry(Bench& bench) {
       s.tail_seen = true;
       s.tail_seq = block.seq;
       if (path)
-        fail_once("the block after the head came from the micro-op cache with UOC_EN clear, round " +
-                  std::to_string(s.round));
+        s.fail_once("the block after the head came from the micro-op cache with UOC_EN clear, round " +
+                    std::to_string(s.round));
       if (uop.pc != straddler)
-        fail_once("the block after the head began with " + uop.str() + ", not the straddler at " + hex(straddler));
+        s.fail_once("the block after the head began with " + uop.str() + ", not the straddler at " + hex(straddler));
     }
     if (s.phase == Phase::kTail && s.tail_seen && block.seq != s.tail_seq) {
       if (s.straddlers == 1 && block.start_pc == head)
         s.carried++;
       else
-        fail_once("round " + std::to_string(s.round) + " delivered " + std::to_string(s.straddlers) +
-                  " micro-ops at the straddler's PC between the head's hit and the next head");
+        s.fail_once("round " + std::to_string(s.round) + " delivered " + std::to_string(s.straddlers) +
+                    " micro-ops at the straddler's PC between the head's hit and the next head");
       s.legacy_blocks = 0;
       s.phase = Phase::kLegacy;
     }
     if (s.phase == Phase::kLegacy && !path && uop.pc == head) s.legacy_blocks++;
   };
-  bench.on_cycle = [&bench, state, &window, kRounds, kStreak, kLegacyBlocks] {
+  bench.on_cycle = [&bench, state, kRounds, kStreak, kLegacyBlocks] {
     State& s = *state;
     switch (s.phase) {
       case Phase::kWarm:
-        if (s.run.streak >= kStreak) s.phase = Phase::kArm;
+        if (s.warmed(kStreak)) s.phase = Phase::kArm;
         break;
       case Phase::kWait:
         if (bench.now() < s.until) break;
         s.phase = Phase::kWrite;
-        bench.write_register(reg::kCtrl, kCtrlGateOnly, [&bench, state, &window](uint64_t, bool error) {
+        s.clear_uoc([&bench, state] {
           State& s = *state;
-          if (error) bench.fail("write of CTRL gave an error");
-          s.response = bench.now();
           s.until = bench.now() + (s.round < 4 ? 0 : 8);
           s.phase = Phase::kRelease;
-          window.start(bench.now());
         });
         break;
       case Phase::kRelease:
@@ -1976,32 +1970,23 @@ void power_uoc_bank_off_carry(Bench& bench) {
       case Phase::kLegacy:
         if (s.legacy_blocks < kLegacyBlocks) break;
         s.phase = Phase::kSet;
-        bench.write_register(reg::kCtrl, kCtrlDefault, [&bench, state, &window, kRounds](uint64_t, bool error) {
-          State& s = *state;
-          if (error) bench.fail("write of CTRL gave an error");
-          window.close();
-          s.run.streak = 0;
-          s.round++;
-          s.phase = s.round < kRounds ? Phase::kWarm : Phase::kDone;
-          if (s.phase == Phase::kDone) bench.end_trace(0, 400);
-        });
+        s.set_uoc([state, kRounds] { state->phase = state->next_round(kRounds) ? Phase::kWarm : Phase::kDone; });
         break;
       default:
         break;
     }
   };
-  bench.execute("power_uoc_bank_off_carry");
-  banks.print("power_uoc_bank_off_carry");
-  window.print("power_uoc_bank_off_carry");
-  const State& s = *state;
+
+  State& s = *state;
+  s.execute();
+  s.print();
   std::printf("power_uoc_bank_off_carry: %u rounds, %" PRIu64 " with the straddler delivered once from the legacy "
               "path, %" PRIu64 " passes tried again\n",
               s.round, s.carried, s.retries);
   if (!s.error.empty()) bench.fail(s.error);
   if (s.round < kRounds) bench.fail("only " + std::to_string(s.round) + " rounds ran");
   if (s.carried < kRounds) bench.fail("only " + std::to_string(s.carried) + " rounds carried the straddler over");
-  window.check(bench);
-  banks.check();
+  s.check();
 }
 
 }  // namespace harness
