@@ -218,7 +218,10 @@ $(foreach seed,$(EVICT_FUSED_SEEDS),$(eval $(call harness_run,test-uoc_evict_fus
 	$(HARNESS_CASES)/rewrite.elf)))
 
 # The fault and bank-gating tests also run on the harness with a micro-op
-# cache of 8 sets by 4 ways, and count with the parameter builds.
+# cache of 8 sets by 4 ways, and count with the parameter builds. They exist
+# only while that build does, so the coverage run, which leaves out every
+# parameter build, leaves them out too.
+ifneq ($(filter uc8x4:%,$(PARAM_BUILDS)),)
 BANK_OFF_TESTS := power_uoc_bank_off power_uoc_bank_off_reads power_uoc_bank_off_on power_uoc_bank_off_carry
 $(foreach test,$(BANK_OFF_TESTS),$(eval $(call harness_run,test-$(test)-uc8x4,\
 	--test $(test) --elf $(HARNESS_CASES)/bankoff.elf --seed $(SEED) +verilator+seed+$(SEED),\
@@ -226,6 +229,7 @@ $(foreach test,$(BANK_OFF_TESTS),$(eval $(call harness_run,test-$(test)-uc8x4,\
 $(foreach test,$(FAULT_TESTS),$(eval $(call harness_run,test-$(test)-uc8x4,\
 	--test $(test) --elf $(HARNESS_CASES)/faults.elf --seed $(SEED) +verilator+seed+$(SEED),\
 	$(HARNESS_CASES)/faults.elf,$(HARNESS_BUILD)/param-uc8x4/tk_harness,PARAM_STATUS)))
+endif
 
 # The longest runs start first, so that none of them is left running alone
 # at the end of a parallel make.
