@@ -1,7 +1,7 @@
 Tinker-UOC layout
 =================
 
-The full front end synthesizes to 499,196 cells (``make synth``), which
+The full front end synthesizes to 503,373 cells (``make synth``), which
 is past the requirements' limit of 40,000 cells for a block laid out
 whole. We therefore lay out units one at a time, each from the same flow
 settings and constraints, and keep the full netlist for gate-level tests.
@@ -97,35 +97,10 @@ clock when ours do. Before clock tree synthesis the clock is ideal and the
 arrival is the clock edge. From the tree on, the arrival follows the tree at
 each corner and through every repair, including the one that the flow runs
 inside its clock tree step. The SDC that each step writes keeps the
-reference, so the final report times the ports the same way. In
-``make pnr-tk_icache`` the reference register sees the clock 316 ps after
-the edge at WC and 172 ps after it at BC.
-
-We first timed the ports against the ideal clock. Every path from an input
-to a register was then credited with the unit's insertion delay at setup
-and charged with it at hold, and every path to an output the reverse. The
-instruction cache took 17,386 hold buffers for it, and the paths that they
-lengthened left 104.5 ps of setup slack at WC. With the reference it took 4
-hold buffers and has 502.8 ps. Two of its paths show the change:
-
-.. list-table::
-   :header-rows: 1
-
-   * - path
-     - check
-     - ideal clock
-     - reference register
-   * - ``l2_req_ready_i`` to ``u_miss.request_q``
-     - hold at BC
-     - +60.9 ps through 21 hold buffers
-     - +24.4 ps through 2 cells
-   * - ``u_miss.written_q[0]`` to ``ic_data_reads_o[0]``
-     - setup at WC
-     - +221.4 ps
-     - +747.1 ps
-
-Both columns were measured on the routed design of ``make pnr-tk_icache``,
-the first with the SDC and tree settings before this change.
+reference, so the final report times the ports the same way. Timed against
+the ideal edge instead, every input would be credited with the unit's own
+insertion delay at setup and charged with it at hold, and every output the
+reverse, which a neighbour on the same tree never gives.
 
 A virtual clock for the ports, with the unit's insertion delay as source
 latency, would not serve. It carries one latency for both corners, while
@@ -151,24 +126,15 @@ Clock trees
 -----------
 
 The router's tree builder delays registers for setup slack unless the skew
-is bounded. Left alone in ``make pnr-tk_icache`` and
-``make pnr-tk_uop_cache_data``, it built trees of 5 to 12 and 6 to 13
-levels, with 314 and 280 ps of skew and up to 524 and 557 ps of insertion
-delay at WC. We built the tree again on the placed instruction cache with
-one suspect changed at a time. A shorter buffer distance (60 um) or smaller
-sink clusters (20 sinks within 30 um) left over 290 ps of skew, and
-ignoring the delay behind the clock gate made it worse (17 levels, 639 ps).
-On both placed units, a tree built without timing, or with the skew bounded
-at 50 or 60 ps, came out 5 to 8 levels deep with 17 to 37 ps of skew, with
-the clock gate and the macros' clock pins in place. With the bound, the
-worst setup slack right after the tree was no lower than without it (175
-against 172 ps in the instruction cache, 463 against 459 ps in the data
-banks). The flow now bounds the skew at 60 ps (``tools/README.rst``). These
-two units still have deeper trees than the others because their dies,
-sized around the macros, are 4.7 and 2.8 times the aligner's.
+is bounded, and unbounded it gave the instruction cache and the micro-op
+cache data banks trees of up to 13 levels with about 300 ps of skew. The
+flow bounds the skew at 60 ps (``tools/README.rst``). The instruction cache
+and the data banks still have the deepest trees, because their dies, sized
+around the macros, are 4.7 and 2.8 times the aligner's.
 
-The trees of ``make pnr-<unit>`` with that bound, as the clock tree step
-reports them (levels from the root to a register, insertion delay at WC):
+The trees of the last ``make pnr``, as the clock tree step reports them
+(deepest level from the root to a register, insertion delay at WC), and the
+hold buffers in each routed netlist:
 
 .. list-table::
    :header-rows: 1
@@ -179,10 +145,10 @@ reports them (levels from the root to a register, insertion delay at WC):
      - skew
      - hold buffers
    * - ``tk_path_ctrl``
-     - 3 to 4
-     - 87 to 111 ps
-     - 24 ps
-     - 0
+     - 4
+     - 88 to 116 ps
+     - 27 ps
+     - 1
    * - ``tk_decoder``
      - 3
      - 93 to 114 ps
@@ -204,18 +170,15 @@ reports them (levels from the root to a register, insertion delay at WC):
      - 23 ps
      - 0
    * - ``tk_icache``
-     - 6 to 8
+     - 8
      - 307 to 345 ps
      - 38 ps
      - 4
    * - ``tk_uop_cache_data``
-     - 6 to 8
+     - 8
      - 272 to 317 ps
      - 45 ps
      - 11
-
-Hold buffers are counted in the routed netlist. The unbounded trees of the
-instruction cache and the data banks had taken 17,386 and 11,905.
 
 Corners
 -------
@@ -268,7 +231,8 @@ Results
 "Layout". Cells synthesized are the flow's count at floorplan, and cells
 routed include buffers, tap and tie cells but not fill. Area is the standard
 cell and macro area, and minutes are the unit's wall time for all four
-steps, with two cores for the flow on a shared machine.
+steps, with ``PNR_CORES`` cores for the flow (2 unless set) on a shared
+machine.
 
 Gate-level tests
 ----------------
