@@ -205,18 +205,25 @@ timer saturated in the longest).
 testbench (40 tests), the micro-op cache testbench (58 tests at 32x8 and
 64x8 sets by ways and 56 at 8x4 and 4x2, where two tests that need six sets
 of one bank parity are skipped and say so, and nine pinned runs at seeds
-that once failed) and 183 top-level runs. These are 44 kernel runs (every
+that once failed) and 191 top-level runs. These are 44 kernel runs (every
 kernel with the cache off and on, under the stress and the target
 mispredictions, and sort and fusion with snoops and upsets), 10 `ipc-` and
 10 `upc-` runs, 12 `mix-` runs with other L2 latencies, misprediction
-rates, rename stalls, snoop rates and fill error rates, the self-modifying
-program with the cache on and off, 93 directed tests, the five fault tests
-again on the 8x4 micro-op cache, and seven parameter builds (micro-op cache
-8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue 24). `KNOWN_FAILING_RUNS` holds
-the five runs that fail on the fault after a fill error (see the known
-issues), and `UOP_CACHE_KNOWN_FAILING` is empty. Every other test and run
-passed in the last full `make test`, which came before the fault tests and
-the random fill errors. `make lint` and `make elab` pass.
+rates, rename stalls, snoop rates and random fill errors, the
+self-modifying program with the cache on and off, 97 directed tests, nine
+of them again on the 8x4 micro-op cache (the five fault tests and the four
+bank tests after UOC_EN is cleared), and seven parameter builds (micro-op
+cache 8x4, 16x8, 32x4, 64x8, FTQ 8 and 16, queue 24). On this tree every
+test and run passes, and `KNOWN_FAILING_RUNS` and `UOP_CACHE_KNOWN_FAILING`
+are empty. `make lint` and `make elab` pass.
+
+After a page or access fault, rename fails the run on any micro-op it is
+offered or takes before the next redirect or resync. The `fault_silence_`
+tests send a block on a line whose fill returns an error with cached blocks
+behind it, and the `power_uoc_bank_off` tests clear UOC_EN after a run of
+hits and require the data banks gated and STATUS [0] clear from 4 cycles
+after the later of the CTRL write's response and the last micro-op taken
+from the cache (doc/test_plan.rst).
 
 Every top-level run checks the delivered stream against the reference model
 and QEMU's order, and a monitor gives each instruction cache line a
@@ -338,37 +345,32 @@ ten worst paths and the cell count and area, and fails on negative slack.
 
 | design | worst setup slack | cells | area |
 |---|---|---|---|
-| full front end | +35.9 ps | 499,196 | 106,767 um2 |
+| full front end | +48.1 ps | 503,373 | 106,798 um2 |
 
 | slack | start | end |
 |---|---|---|
-| +35.9 ps | FTQ presentation slot | micro-op cache reuse filter, through U1 |
-| +36.8 ps | micro-op cache allocation plan, first stage | allocation plan, second stage |
-| +37.6 to +38.5 ps (eight paths) | FTQ presentation slot | micro-op cache reuse filter, through U1 |
+| +48.1 ps | instruction cache window register | micro-op cache build, in-flight row |
+| +50.8 ps (26 paths) | micro-op cache packer head | enables of the 26 micro-op cache data macros |
+| +60.4 ps | micro-op cache allocation plan, first stage | allocation plan, second stage |
 
 The area includes the macros: eight 128x64 tag macros, eight 256x256 and
 eight 256x32 data macros for the instruction cache, and twenty-six 128x64
-for the micro-op cache data. The clock is met with +35.9 ps, short of the
+for the micro-op cache data. The clock is met with +48.1 ps, short of the
 +100 ps we aim for so that layout does not reopen it (see the known
 issues). The worst endpoint of each unit in the same run:
 
 | unit | worst slack |
 |---|---|
-| micro-op cache reuse filter | +35.9 ps |
-| micro-op cache tags and plan | +36.8 ps |
-| micro-op cache build | +64.0 ps |
-| aligner | +94.2 ps |
-| micro-op cache data banks and packer | +116.3 ps |
-| path controller | +152.5 ps |
-| instruction cache | +153.8 ps |
-| FTQ | +163.9 ps |
-| registers | +258.0 ps |
-| decoder | +266.4 ps |
-| micro-op queue | +307.8 ps |
-
-The aligner's failing path of the tree before (-35.4 ps, from the fetch
-buffer picks into the instruction queue) is gone since a stage register
-sits between the boundary search and the queue write.
+| micro-op cache build | +48.1 ps |
+| micro-op cache data banks and packer | +50.8 ps |
+| micro-op cache tags and plan | +60.4 ps |
+| path controller | +117.9 ps |
+| micro-op cache reuse filter | +167.8 ps |
+| FTQ | +212.1 ps |
+| aligner | +224.8 ps |
+| decoder | +272.3 ps |
+| instruction cache | +287.8 ps |
+| registers, micro-op queue | above +338.1 ps (not among the 2,000 worst endpoints reported) |
 
 ### Layout
 
@@ -378,30 +380,30 @@ synthesized alone, taken from floorplan to GDS by OpenROAD-flow-scripts at
 the WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) corners with one
 425 MHz clock, and proved equal to its RTL by the equivalence tool. The
 flow, its constraints and the units left out are described in
-[doc/layout.rst](doc/layout.rst). The figures below were printed by `make
-pnr` on the final RTL and config (slack in ps, area and die in um2, minutes
-of wall time). Six units ran in one `make pnr` with three cores each. The
-micro-op cache data banks stopped there on a full disk and were run again
-alone with `make pnr-tk_uop_cache_data` on six cores.
+[doc/layout.rst](doc/layout.rst). Each port's delays count from the
+clock's arrival at one register of its unit, so a port path is neither
+credited nor charged with the unit's own clock tree, and the router bounds
+each tree's skew at 60 ps. The figures below were printed by one `make pnr
+PNR_CORES=6` on the final RTL and config, on 8 cores shared with a CI run
+(slack in ps, area and die in um2, minutes of wall time, 34 minutes in
+all).
 
 | unit | size | cells synthesized | cells routed | area | die | macros | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | minutes |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| tk_path_ctrl | shipped | 4,536 | 8,611 | 890 | 2,360 | 0 | 806.1 | 20.3 | 1116.8 | 12.6 | 0 | 0 | equal | 1 |
-| tk_decoder | shipped | 8,038 | 11,217 | 1,227 | 3,777 | 0 | 674.3 | 55.0 | 1313.8 | 19.2 | 0 | 0 | equal | 1 |
-| tk_uop_queue | ENTRIES=24 | 31,659 | 45,691 | 5,668 | 16,270 | 0 | 453.4 | 80.2 | 984.3 | 31.1 | 0 | 0 | equal | 4 |
-| tk_ftq | shipped | 23,772 | 29,877 | 3,832 | 12,093 | 0 | 478.1 | 82.2 | 1158.5 | 30.9 | 0 | 0 | equal | 2 |
-| tk_aligner | shipped | 53,372 | 72,704 | 8,206 | 23,658 | 0 | 311.6 | 73.3 | 932.8 | 30.9 | 0 | 0 | equal | 5 |
-| tk_icache | shipped | 36,705 | 68,160 | 35,282 | 111,993 | 24 | 104.5 | 29.2 | 796.8 | 33.8 | 0 | 0 | equal | 3 |
-| tk_uop_cache_data | shipped | 72,371 | 103,921 | 21,836 | 66,985 | 26 | 120.5 | 12.6 | 799.4 | 25.7 | 0 | 0 | equal | 3 |
+| tk_path_ctrl | shipped | 4,550 | 8,134 | 854 | 2,369 | 0 | 833.5 | 32.1 | 1130.1 | 24.7 | 0 | 0 | equal | 1 |
+| tk_decoder | shipped | 8,038 | 9,883 | 1,109 | 3,777 | 0 | 688.7 | 24.1 | 1299.2 | 24.2 | 0 | 0 | equal | 2 |
+| tk_uop_queue | ENTRIES=24 | 31,659 | 38,763 | 5,099 | 16,270 | 0 | 767.4 | 35.7 | 1123.3 | 30.4 | 0 | 0 | equal | 3 |
+| tk_ftq | shipped | 23,772 | 28,026 | 3,667 | 12,093 | 0 | 529.2 | 34.0 | 1212.3 | 28.3 | 0 | 0 | equal | 5 |
+| tk_aligner | shipped | 53,372 | 61,505 | 7,268 | 23,658 | 0 | 480.7 | 44.1 | 1093.4 | 27.1 | 0 | 0 | equal | 11 |
+| tk_icache | shipped | 36,705 | 50,713 | 33,652 | 111,993 | 24 | 502.8 | 28.6 | 998.9 | 23.1 | 0 | 0 | equal | 5 |
+| tk_uop_cache_data | shipped | 72,371 | 91,347 | 20,670 | 66,985 | 26 | 606.3 | 39.5 | 1094.8 | 18.4 | 0 | 0 | equal | 7 |
 
 Every unit meets setup and hold at both corners with no timing exception,
-and every net is routed with no DRC violation. The first layout of the data
-banks with their line buffer ended 2.4 ps short of hold at WC, so hold is
-now repaired to 10 ps beyond zero in every unit (pnr/config.mk). The
-micro-op cache outside its data banks is not laid out, because it
-synthesized to 103,326 cells even at 8 sets by 4 ways before the prefix
-change (`make pnr-synth-tk_uop_cache PNR_PARAMETERS_tk_uop_cache='SETS=8
-WAYS=4'`).
+and every net is routed with no DRC violation. Hold is repaired to 10 ps
+beyond zero in every unit (pnr/config.mk). The micro-op cache outside its
+data banks is not laid out, because it synthesized to 103,326 cells even at
+8 sets by 4 ways before the prefix change (`make pnr-synth-tk_uop_cache
+PNR_PARAMETERS_tk_uop_cache='SETS=8 WAYS=4'`).
 
 ### Gate-level tests
 
@@ -423,14 +425,6 @@ time the wake or count pairs do not run on the netlist (doc/layout.rst).
 
 ## Known issues
 
-- After an access fault from a fill error on a legacy block, the next
-  block's micro-ops follow from the micro-op cache in the next cycle, with
-  no redirect or resync between them. The specification allows nothing to be
-  delivered after a fault until a redirect or resync. `fault_silence_fill`
-  and `fault_silence_switches` show it at both micro-op cache sizes and at
-  seeds 1 to 11, and `mix-crc32-fault-uoc` meets it with random fill errors.
-  Page and access faults from the ITLB, and a fill error with legacy blocks
-  right behind it (`fault_silence_pair`), are delivered correctly.
 - The share and data-read targets hold together on seven kernels, not
   eight. Under the target runs the share reaches 85% on nine kernels
   (strings gives 68.9%) and the data reads fall by 80% on eight (fusion
@@ -449,35 +443,39 @@ time the wake or count pairs do not run on the netlist (doc/layout.rst).
   micro-ops per cycle at two blocks per cycle (R21), and no third lookup is
   added for it. Its `upc-collatz` figure of 5.52 averages every hit run of
   32 cycles or more, so it is not a figure of that loop.
-- `make synth` meets the 425 MHz clock with +35.9 ps, short of the +100 ps
+- `make synth` meets the 425 MHz clock with +48.1 ps, short of the +100 ps
   margin we aim for so that placement and routing do not reopen it (the
-  requirement is no negative slack). Two attempts this round moved the worst
-  path out of the aligner (a stage register before the instruction queue
-  write) and out of the micro-op cache build (registered row and set
-  selects, and the start's compares worked out per slot). What is left runs
-  from the FTQ's presentation slot through U1 into the reuse filter, and
-  through the allocation plan's second stage. Synthesis trades spare time
+  requirement is no negative slack). The paths left run from the
+  instruction cache's window register into the micro-op cache build's
+  in-flight row, from the packer's head into the data banks' macro enables,
+  and through the allocation plan's two stages. Synthesis trades spare time
   for area against its own layout estimate, so untouched paths move by tens
   of picoseconds between runs.
-- The RTL is 13,430 lines (`wc -l` of rtl/*.sv and rtl/*.svh), above the
+- The RTL is 13,629 lines (`wc -l` of rtl/*.sv and rtl/*.svh), above the
   7,000 to 9,000 the requirements expect. The FTQ, the instruction cache
-  and the micro-op cache tags and build are now split into modules, but
-  four files still pass 600 lines with their declarations and assertions:
-  tk_frontend.sv (781, mostly wiring between the units), tk_decode_slot.sv
-  (630), tk_uop_cache_tags.sv (609) and tk_pkg.sv (605). Their lines of
-  logic were not counted.
+  and the micro-op cache tags and build are split into modules, but five
+  files still pass 600 lines with their declarations and assertions:
+  tk_frontend.sv (782, mostly wiring between the units), tk_uop_cache_tags.sv
+  (633), tk_decode_slot.sv (630), tk_path_ctrl.sv (623) and tk_pkg.sv (605).
+  Their lines of logic were not counted.
 - Two mutants are waived (dv/mutants/README.rst). M09 and M27 change only
   what reaches a RAM macro's pins, so no proof on their own module can show
   them equal, and no test sees them. M09's reason rests on reading the RTL.
 - The micro-op cache data banks carry no parity, so an upset there is
   delivered on every hit and not recorded (doc/design_review.rst, C3). The
   harness injects upsets only into the instruction cache.
-- Once UOC_EN is cleared, the micro-op cache data banks stay clocked and
-  STATUS [0] stays set until the next block goes to the legacy path. The
-  specification has the banks gated once the reads of the last hits are
-  done. `power_uoc_bank_off`, `power_uoc_bank_off_on` and
-  `power_uoc_bank_off_carry` fail on this at both cache sizes and are listed
-  in `KNOWN_FAILING_RUNS` (doc/test_plan.rst, "Gating, wake and watchdog").
+- A build already in progress when UOC_EN is cleared still completes and
+  is counted in CNT_UOC_BUILDS, and its write clocks the data banks. The
+  specification says that with UOC_EN clear nothing is built, and also that
+  a CTRL write takes effect from the next block looked up, which may cover a
+  build already started. This was found by reading the RTL and was not run.
+- A watchdog resync after a fetch fault restarts at the fault's PC + 2,
+  because the fault micro-op has length 2 and the resync PC is the PC after
+  the last micro-op taken. For a 32-bit instruction that is its second
+  halfword, which is fetched as an instruction. The specification's rules
+  give this PC, and the fault tests redirect before the watchdog's LIMIT, so
+  no test depends on it. Found by reading the RTL and in one run of a trial
+  harness that held rename ready for over 1,024 cycles.
 - The counters are 64 bits, read-only and cleared only by reset, so their
   wrap needs 2^64 cycles and is not tested. `counter_wrap` checks the
   carries of CNT_CYCLES out of its low 16 bits and the saturation of the
@@ -499,14 +497,6 @@ time the wake or count pairs do not run on the netlist (doc/layout.rst).
   queue's bound). Inclusion is proved for a block's own line only, and the
   straddler's previous-line pointer rests on `inclusion_a` in simulation.
   The instruction cache is in no proof.
-- `write_order-safe` and `write_order-fair` fail, because the write order
-  now holds both paths after a page-fault or access-fault micro-op until the
-  next flush. Their harness lets the abstract decoder write such micro-ops,
-  and its progress properties (`owner_progress_a`, `owner_progress_uoc_a`)
-  and its bound (`first_written_bound_a`) still expect writes after them.
-  With those properties limited to the cycles before such a write, and the
-  fair task's stream kept free of fetch faults, both tasks passed and the
-  stop itself was proved, but dv/formal does not hold that change.
 - The build model of `make model` leaves out multi-line entries, the taken
   flag and carry-out, the two stages of the allocation plan and the line
   buffer's replacement order (doc/protocol_models.rst). Two of its
@@ -521,10 +511,9 @@ time the wake or count pairs do not run on the netlist (doc/layout.rst).
   units are timed only by `make synth`. The micro-op queue is laid out at 24
   entries, not 48, the aligner and the micro-op cache data banks are past
   the 40,000-cell guide, and the micro-op cache outside its data banks is
-  not laid out (doc/layout.rst). The instruction cache and the micro-op
-  cache data banks get clock trees of 12 and 18 levels, and the
-  instruction cache needs about 17,000 hold buffers on its input paths. The
-  cause has not been found.
+  not laid out (doc/layout.rst). Each unit's port delays count from the
+  clock's arrival at one of its own registers, so a port path may be off by
+  the skew between two registers of a tree, which is bounded at 60 ps.
 - The equivalence proofs of `make pnr` start registers in any state, so they
   do not check reset values, and the FTQ's proof treats as a don't-care the
   one constant x of its reference. The fakeram macros have one timing view,
