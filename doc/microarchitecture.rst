@@ -671,6 +671,13 @@ set when U1 sent it (or ``FILTER_EN`` is clear), it is not legacy-only, it has
 no fault, builds are not stopped by sfence.vma and the check at stage P found
 no entry that serves it and no longer entry without a cut at its end.
 
+The filter sets the bits of a cycle's legacy blocks in the next cycle, from
+registered indices, because U1 knows which blocks go to the legacy path
+only late in its cycle. A lookup in that next cycle compares its index with
+the two registered ones, and a clear registered from the cycle before hides
+the table but not those bits, so every block is judged on the bits the
+specification gives it.
+
 The aligner reports every block that P writes into the instruction queue,
 up to two per cycle, with its sequence number and the carry-in P found for
 it. The build registers the report, reads the block's key from its in-flight
