@@ -239,8 +239,8 @@ doc/test_plan.rst ("Planted faults").
 
 `make sim4` runs the same test flow in the four-state simulator. On the
 final RTL it passed the model check, the aligner testbench (40 of 40), the
-micro-op cache testbench at every size and its pinned runs, and all 171
-top-level runs, in 648 s.
+micro-op cache testbench at every size and its pinned runs, and all 191
+top-level runs, in 246 s with the compiler cache warm.
 
 `make mutants` applies each of the 30 one-line faults of
 dv/mutants/mutants.tsv (deliberate test bugs, drawn once across the units,
