@@ -1289,9 +1289,9 @@ for a bounded depth of "Confidence (or not) in bounded proofs".
 Properties and results
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The times are wall clock, as ``make formal`` printed them with three proofs
-running at once (``FORMAL_JOBS=3``) on a machine shared with other jobs.
-Together they add up to 764 s.
+The times are wall clock, as ``make formal`` printed them in the final
+``.ci/run``, with eight proofs running at once (``FORMAL_JOBS=8``).
+Together they add up to 1,032 s.
 
 .. list-table::
    :header-rows: 1
@@ -1307,25 +1307,25 @@ Together they add up to 764 s.
      - ``write_order-safe``
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 3
-     - 36 s
+     - 53 s
    * -
      - ``queue_order_a``
      - ``queue-safe``
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 3
-     - 18 s
+     - 28 s
    * - ordering across a fused pair with an eliminated nop
      - ``fused_order_a``, ``fused_count_a``, ``fused_hidden_a``, ``fused_once_a``
      - ``fusion-safe``
      - BMC (abc bmc3)
      - bounded, depth 10
-     - 102 s
+     - 130 s
    * -
      - ``pair_after_first_c``, ``pair_with_first_c`` (covers)
      - ``fusion-cover``
      - smtbmc, bitwuzla
      - reached within depth 10
-     - 12 s
+     - 20 s
    * - breakpoint pair, never from the micro-op cache
      - ``bkpt_never_cached_a``
      - ``write_order-safe``
@@ -1337,9 +1337,15 @@ Together they add up to 764 s.
      - ``write_order-fair``, ``queue-fair``
      - PDR (abc pdr), k-induction (smtbmc, yices)
      - unbounded, in a prompt environment (see below)
-     - 9 s, 9 s
+     - 19 s, 17 s
    * - no deadlock between the paths
      - ``owner_progress_a``, ``owner_progress_uoc_a``
+     - ``write_order-safe``
+     - k-induction (smtbmc, yices)
+     - unbounded, induction depth 3
+     - (above)
+   * - nothing written after a fetch fault until a flush
+     - ``fault_stops_a``
      - ``write_order-safe``
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 3
@@ -1349,13 +1355,13 @@ Together they add up to 764 s.
      - ``inclusion-safe``
      - BMC (smtbmc, bitwuzla)
      - bounded, depth 19
-     - 365 s
+     - 466 s
    * -
      - ``evicted_under_entry_c`` (cover)
      - ``inclusion-cover``
      - smtbmc, bitwuzla
      - reached at step 15, within depth 17
-     - 213 s
+     - 299 s
    * - nothing lost or duplicated
      - ``accepted_written_a``, ``written_once_a``, ``queue_once_a``, ``queue_written_a``
      - ``write_order-safe``, ``queue-safe``
@@ -1406,7 +1412,10 @@ What each proof covers
   with waits of one cycle and a 64-cycle bound (stopped after 5 minutes).
   For slower paths eventual delivery therefore rests on ``owner_progress_a``
   (the path holding the oldest unwritten block is never held off by the
-  other path) and the queue's bound.
+  other path) and the queue's bound. A page-fault or access-fault micro-op
+  ends the stream until a flush (``fault_stops_a``), so the two progress
+  properties hold until such a write, and the fair task's decoder writes
+  none.
   The FTQ's breakpoint compare is left out.
 - Inclusion covers ``tk_uop_cache`` (tags with their serve compares and way
   plan, build with its in-flight table, start and buffer) with the

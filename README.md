@@ -245,24 +245,24 @@ top-level runs, in 246 s with the compiler cache warm.
 `make mutants` applies each of the 30 one-line faults of
 dv/mutants/mutants.tsv (deliberate test bugs, drawn once across the units,
 half in control logic) to a copy of the tree and runs its named test. In the
-final `.ci/run` it took 310 s: 24 rows were killed, four (M05, M20, M31,
+final `.ci/run` it took 544 s: 24 rows were killed, four (M05, M20, M31,
 M35) are proved equal to the design from reset, and two (M09, M27) are
 waived with their reasons (dv/mutants/README.rst).
 
 The final `.ci/run` on a clean clone with an empty HOME (`env -i
 HOME=$(mktemp -d) PATH=$PATH FLOW_HOME=$FLOW_HOME PDK_ROOT=$PDK_ROOT
-TMPDIR=/tmp CI=true .ci/run`, 8 cores shared with the four-state run and
-the layout) passed every step in 1,095 s, under the half-hour aim:
+TMPDIR=/tmp CI=true .ci/run`, 8 cores, with nothing else running) passed
+every step in 1,703 s, under the half-hour aim:
 
 | step | time |
 |---|---|
 | `make -k -j8 -O lint` | 22 s |
-| `make -k test SEED=11` | 312 s |
+| `make -k test SEED=11` | 436 s |
 | `make elab` | 1 s |
-| `make coverage SEED=11` | 157 s |
-| `make formal FORMAL_JOBS=8` | 290 s |
-| `make mutants SEED=11` | 310 s |
-| all, with the package installs | 1,095 s |
+| `make coverage SEED=11` | 229 s |
+| `make formal FORMAL_JOBS=8` | 466 s |
+| `make mutants SEED=11` | 544 s |
+| all, with the package installs | 1,703 s |
 
 ### Coverage
 
@@ -280,13 +280,13 @@ The figures below are those the final `.ci/run` printed.
 | instruction cache | 475 of 477 | 184 of 184 |
 | aligner | 216 of 216 | 90 of 90 |
 | decoder | 525 of 526 | 159 of 160 |
-| micro-op cache | 1,113 of 1,118 | 343 of 347 |
-| path controller | 206 of 208 | 72 of 72 |
+| micro-op cache | 1,121 of 1,126 | 345 of 349 |
+| path controller | 216 of 218 | 76 of 76 |
 | micro-op queue | 120 of 120 | 42 of 42 |
 | registers | 135 of 135 | 22 of 22 |
 | top level | 83 of 87 | 22 of 24 |
 | RAM and clock gate wrappers | 3 of 3 | 2 of 2 |
-| `rtl/` | 3,148 of 3,162 (99.6%) | 1,004 of 1,011 (99.3%) |
+| `rtl/` | 3,166 of 3,180 (99.6%) | 1,010 of 1,017 (99.3%) |
 
 114 of the 118 cover points were hit, and four are excluded in
 dv/coverage/exclusions.tsv, each with its reason (see the known issues). No
@@ -306,18 +306,19 @@ for `make formal`, eight proofs at a time.
 
 | property | proof | engine | result | time |
 |---|---|---|---|---|
-| ordering of two addresses | `write_order-safe`, `queue-safe` | smtbmc yices | unbounded (k-induction, depth 3) | 36 s, 18 s |
-| fused pair behind an eliminated nop | `fusion-safe` | abc bmc3 | bounded, depth 10 | 78 s |
+| ordering of two addresses | `write_order-safe`, `queue-safe` | smtbmc yices | unbounded (k-induction, depth 3) | 53 s, 28 s |
+| fused pair behind an eliminated nop | `fusion-safe` | abc bmc3 | bounded, depth 10 | 130 s |
 | breakpoint pair: the armed instruction never from the micro-op cache | `write_order-safe` | smtbmc yices | unbounded | (above) |
-| breakpoint pair: the earlier instruction delivered | `write_order-fair`, `queue-fair` | abc pdr, smtbmc yices | unbounded, when the paths and the queue answer at once | 11 s, 9 s |
-| inclusion | `inclusion-safe` | smtbmc bitwuzla | bounded, depth 19 | 290 s |
+| breakpoint pair: the earlier instruction delivered | `write_order-fair`, `queue-fair` | abc pdr, smtbmc yices | unbounded, when the paths and the queue answer at once | 19 s, 17 s |
+| inclusion | `inclusion-safe` | smtbmc bitwuzla | bounded, depth 19 | 466 s |
 | nothing lost or duplicated | `write_order-safe`, `queue-safe` | smtbmc yices | unbounded | (above) |
+| nothing written after a fetch fault until a flush | `write_order-safe` | smtbmc yices | unbounded | (above) |
 | delivery within a bound | `queue-fair` | smtbmc yices | unbounded (k-induction, depth 3) | (above) |
 
 The cover tasks `fusion-cover` and `inclusion-cover` show that each checked
 case is reached within the proof's depth (an eviction under a valid entry at
-step 15 of 17, in 186 s), and that the pair and the instruction before it
-reach the decoder in the orders checked (within depth 10, in 13 s).
+step 15 of 17, in 299 s), and that the pair and the instruction before it
+reach the decoder in the orders checked (within depth 10, in 20 s).
 
 ### Protocol models
 
