@@ -477,6 +477,11 @@ time the wake or count pairs do not run on the netlist (doc/layout.rst).
   give this PC, and the fault tests redirect before the watchdog's LIMIT, so
   no test depends on it. Found by reading the RTL and in one run of a trial
   harness that held rename ready for over 1,024 cycles.
+- Random fill errors (`--fill-error-rate`) are drawn only for lines that
+  the harness knows are absent from the instruction cache, and random snoops
+  leave a line with a pending error alone, because a snoop that poisons the
+  fill voids the error. A fill error meeting a snoop of its line is
+  therefore not drawn at random (doc/test_plan.rst, "Random fill errors").
 - The counters are 64 bits, read-only and cleared only by reset, so their
   wrap needs 2^64 cycles and is not tested. `counter_wrap` checks the
   carries of CNT_CYCLES out of its low 16 bits and the saturation of the
