@@ -186,8 +186,8 @@ DIRECTED_TESTS := straddle_window:straddle straddle_page:pages fuse_window_bound
 DIRECTED_TESTS += power_miss_bound:power power_long_streak:power power_fill_sleep:power power_watchdog:power power_wdog_redirect:power power_gating_stream:power power_registers:power
 DIRECTED_TESTS += power_uoc_bank_legacy:power power_uoc_bank_wake:power power_uoc_bank_duty:power
 DIRECTED_TESTS += counter_wrap:power
-DIRECTED_TESTS += power_uoc_bank_off:bankoff power_uoc_bank_off_reads:bankoff power_uoc_bank_off_on:bankoff \
-	power_uoc_bank_off_carry:bankoff
+BANK_OFF_TESTS := power_uoc_bank_off power_uoc_bank_off_reads power_uoc_bank_off_on power_uoc_bank_off_carry
+DIRECTED_TESTS += $(BANK_OFF_TESTS:%=%:bankoff)
 DIRECTED_TESTS += uoc_stale_carry:pairs uoc_snoop_rewrite:rewrite uoc_evict_fused:rewrite
 DIRECTED_TESTS += prefix_loop_exit:prefix prefix_fence_stale:prefix prefix_pair_first:prefix \
 	prefix_nop_end:prefix prefix_one_line:prefix replace_in_flight:prefix replace_sfence:prefix \
@@ -222,13 +222,10 @@ $(foreach seed,$(EVICT_FUSED_SEEDS),$(eval $(call harness_run,test-uoc_evict_fus
 # only while that build does, so the coverage run, which leaves out every
 # parameter build, leaves them out too.
 ifneq ($(filter uc8x4:%,$(PARAM_BUILDS)),)
-BANK_OFF_TESTS := power_uoc_bank_off power_uoc_bank_off_reads power_uoc_bank_off_on power_uoc_bank_off_carry
-$(foreach test,$(BANK_OFF_TESTS),$(eval $(call harness_run,test-$(test)-uc8x4,\
-	--test $(test) --elf $(HARNESS_CASES)/bankoff.elf --seed $(SEED) +verilator+seed+$(SEED),\
-	$(HARNESS_CASES)/bankoff.elf,$(HARNESS_BUILD)/param-uc8x4/tk_harness,PARAM_STATUS)))
-$(foreach test,$(FAULT_TESTS),$(eval $(call harness_run,test-$(test)-uc8x4,\
-	--test $(test) --elf $(HARNESS_CASES)/faults.elf --seed $(SEED) +verilator+seed+$(SEED),\
-	$(HARNESS_CASES)/faults.elf,$(HARNESS_BUILD)/param-uc8x4/tk_harness,PARAM_STATUS)))
+UC8X4_TESTS := $(BANK_OFF_TESTS:%=%:bankoff) $(FAULT_TESTS:%=%:faults)
+$(foreach test,$(UC8X4_TESTS),$(eval $(call harness_run,test-$(call directed_name,$(test))-uc8x4,\
+	--test $(call directed_name,$(test)) --elf $(call directed_program,$(test)) --seed $(SEED) +verilator+seed+$(SEED),\
+	$(call directed_program,$(test)),$(HARNESS_BUILD)/param-uc8x4/tk_harness,PARAM_STATUS)))
 endif
 
 # The longest runs start first, so that none of them is left running alone
